@@ -1,0 +1,187 @@
+Uyuni-DCE microarchitecture
+===========================
+
+The block is one clock domain. ``udc_top`` holds the register file and
+derivation engine (``udc_cfg``), the input front end (``udc_ife``), four slice
+cores (``udc_slice_core``), the packetizer (``udc_pkt``) and the status unit
+(``udc_stat``). A slice core wires the line store (``udc_lbuf``), predictor and
+quantizer (``udc_pred``), rate controller (``udc_rc``), entropy coder
+(``udc_ec``), substream multiplexer (``udc_smux``) and rate buffer
+(``udc_rbuf``). Shared types are in ``udc_pkg``.
+
+::
+
+            APB                                                     irq
+             |                                                       ^
+          udc_cfg ---- cfg_sets[1:0] ---> every unit             udc_stat
+             |  ^                                                    ^
+    s_axis -> udc_ife --groups--> udc_slice_core x4 --bytes--> udc_pkt -> m_axis
+
+    slice core:  ife -> pred (front, loop) -> ec -> smux -> rbuf -> pkt
+                        |   ^  |    ^
+                       lbuf rc-+    +-- rc (stuffing)
+
+Configuration sets
+------------------
+
+``udc_cfg`` holds two active sets, ``cfg_sets[0]`` and ``cfg_sets[1]``, as one
+packed array of ``udc_cfg_t`` that every unit reads. A frame is bound to a set
+when its start is accepted, and the set index (``set_id``) travels in the tag of
+every group, so a unit always reads ``cfg_sets[tag.set_id]`` for the group in
+hand. ``udc_cfg`` writes a set only while it is free, so a set never changes
+under a frame.
+
+=========================  ======  =================================================
+Signal                     Dir     Meaning
+=========================  ======  =================================================
+``cfg_ife_start_ok``       cfg>ife  a ready, enabled set and a free slot exist
+``cfg_ife_start_drop``     cfg>ife  no valid set, or the ready set is disabled
+``cfg_ife_set_id``         cfg>ife  slot the next frame will take
+``ife_cfg_start``          ife>cfg  pulse: a start of frame was accepted with
+                                    ``cfg_ife_start_ok``; the ready set is copied into
+                                    the slot in this cycle
+``cfg_pkt_frame_valid``    cfg>pkt  pulse with ``cfg_pkt_frame_set``: a frame was bound
+``pkt_cfg_frame_done``     pkt>cfg  pulse with ``pkt_cfg_frame_set``: the frame's last
+                                    packet has been sent, its slot is free
+=========================  ======  =================================================
+
+Group stream
+------------
+
+``udc_ife`` deals pixels to one deal buffer per column and issues groups of
+the column to its core as ``udc_sgroup_t`` with ``ife_core_group_valid``. Pixels
+are in the coded colour space. There is no ready. The front end keeps a
+cadence: after a group with ``last_pix + 1`` real pixels, the next group of the
+column is issued no earlier than ``last_pix + 1`` cycles later, so groups inside
+a line are at least 3 cycles apart and the first group of a line can follow a
+short last group after 1 or 2 cycles. The front end issues a group only when
+all its pixels are in the deal buffer. ``rbuf_ife_stop`` from the core holds the
+next group while asserted.
+
+The tag (``udc_gtag_t``) is produced by the front end and carried through pred,
+ec, smux and rbuf. It names the frame's set, the frame, slice and line
+boundaries, the line and group numbers and the number of real pixels.
+
+Unit contracts
+--------------
+
+Line store
+~~~~~~~~~~
+
+``udc_lbuf`` sees the group stream. ``LbufLatency`` (2) cycles after each group
+it presents ``lbuf_pred_above``, the seven reconstructed pixels of the line
+above at positions ``i - 2`` to ``i + 4`` clamped to the line, with
+``lbuf_pred_above_valid``. On a first line the window is don't-care. pred writes
+back every group's reconstruction with ``pred_lbuf_wr_valid``,
+``pred_lbuf_wr_tag`` and ``pred_lbuf_wr_pix``, no earlier than the loop exit and
+no later than ``L - 8`` cycles after the group was issued. Real pixels only are
+stored.
+
+Predictor and rate controller
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+pred asks for the QP of each group with ``pred_rc_qp_req_valid``, the group's
+tag and its flatness flag. ``udc_rc`` answers with ``rc_pred_qp`` exactly
+``RcQpLatency`` (2) cycles later. Requests come in group order. pred reports
+the size of every group (``pred_rc_size_valid``, ``pred_rc_size``, tag) at the
+loop exit, at least one cycle before the QP request of the group three later.
+``udc_rc`` answers each size with the stuffing count ``rc_ec_stuff`` exactly
+``RcStuffLatency`` (1) cycle later, and raises ``rc_stat_overflow`` if ``C(n)``
+ever passes ``cap(n)``.
+
+Reconstruction loop
+~~~~~~~~~~~~~~~~~~~
+
+Inside pred a group enters the loop when its QP, the line-above window, the
+history candidate and the BP decision are ready. The loop closes in 3 cycles:
+prediction of all three pixels, quantization, reconstruction and clamp, the
+P-mode size, the mode choice and the select of the reconstructed pixels. A
+group that starts a line takes nothing from the group in the loop before it.
+
+The history candidate (``ich_pred_cand``, ``udc_ich_cand_t``) and the BP decision
+(``bp_pred_dec``, ``udc_bp_dec_t``) are inputs of pred, valid with the group. A
+core without those units ties ``hit`` and ``use_bp`` low.
+
+Entropy coder
+~~~~~~~~~~~~~
+
+pred hands every coded group (``udc_cgroup_t``) to ``udc_ec`` at the loop exit
+with ``pred_ec_group_valid``. Two groups can arrive one cycle apart at a line
+change. ec forms the bits of each substream, appends stuffing to substream 0
+and packs each substream into 16-bit words, earliest bit in bit 15. It sends
+``ec_smux_count[s]`` (0 to 4) words of substream ``s`` per cycle, then the
+group's lengths (``udc_glen_t``, ``ec_smux_len_valid``) no earlier than the cycle
+of the last word that the group completed. After a slice's last group it pads
+the open word of each active substream with zeros, sends it with
+``ec_smux_word_last[s]`` and starts the next slice on a new word. It reports
+``udc_gstat_t`` to ``udc_stat`` for every group.
+
+Substream multiplexer
+~~~~~~~~~~~~~~~~~~~~~
+
+``udc_smux`` keeps one balance FIFO per substream and the queue of group
+lengths, and runs the decoder request rule of the specification ``M`` groups
+behind ec, all remaining steps of a slice as soon as its last lengths arrive.
+Words taken beyond a substream's last word of the slice are zero. It sends up
+to 4 words per cycle (``smux_rbuf_count``, ``smux_rbuf_words``, word 0 first)
+and flags the last word of a slice (``smux_rbuf_slice_last``). 4 words a cycle
+keep up with the largest group, so a request step never falls behind.
+
+Rate buffer
+~~~~~~~~~~~
+
+``udc_rbuf`` stores the words in SRAM and appends zero fill after the last word
+of a slice up to ``SB`` bits. It counts slots from the group tags of pred's loop
+exit delayed by ``RbufSlotDelay`` (16) cycles, and idle slots (3 cycles with no
+slot) while a finished slice owes bits. It offers the packetizer the next 8
+bytes of the column stream (``rbuf_pkt_data``, first byte in bits 7:0) with
+``rbuf_pkt_count`` (0 to 8) of them due and present, and the packetizer takes
+``pkt_rbuf_take`` (0 to ``rbuf_pkt_count``) bytes per cycle. When its free space
+falls below what the groups in flight can still write, it asserts
+``rbuf_ife_stop`` and pulses ``rbuf_stat_underflow``.
+
+Packetizer
+~~~~~~~~~~
+
+``udc_pkt`` sends the header of each frame once the previous frame's last packet
+is out, then for every picture line the chunks of columns 0 to ``m - 1`` in
+order, taking bytes from the columns' rate buffers. A beat leaves when it is
+full or ends its packet. It pulses ``pkt_cfg_frame_done`` and
+``pkt_stat_frame_done`` after each frame's last beat.
+
+Status
+~~~~~~
+
+``udc_stat`` keeps the sticky interrupt bits, per-frame bit counts and the QP
+histogram. Group events carry ``set_id`` and are summed per active set, and the
+sums move to the visible registers when the set's frame is done.
+
+Timing budget
+-------------
+
+=========================================  ==============
+Stage                                      Cycles
+=========================================  ==============
+input register and colour transform        2
+deal buffer write to group issue           3 plus the group's pixels
+pred front end to loop entry               4
+loop                                       3
+ec and smux                                up to 8
+drain slot delay                           ``RbufSlotDelay``
+rate buffer read and packetizer            up to 8
+output register                            1
+=========================================  ==============
+
+The sum must stay within ``Cpipe`` (56), which enters the latency ``D``.
+
+Hierarchy and observation points
+--------------------------------
+
+``udc_top`` instantiates ``u_rst_sync``, ``u_cfg``, ``u_ife``, ``u_pkt``,
+``u_stat`` and the cores as ``g_core[c].u_core``. Each core instantiates
+``u_lbuf``, ``u_pred``, ``u_rc``, ``u_ec``, ``u_smux`` and ``u_rbuf``. The
+testbench observes the reconstruction of every group at
+``g_core[c].u_core.pred_lbuf_wr_valid``, ``pred_lbuf_wr_tag`` and
+``pred_lbuf_wr_pix`` (all three pixels, including padding), and the coded group
+at ``g_core[c].u_core.pred_ec_group_valid`` and ``pred_ec_group``. These names
+are kept stable.
