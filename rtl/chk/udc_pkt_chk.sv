@@ -1,0 +1,294 @@
+// Assertions on the packetizer: link rules, packet lengths, takes and frame accounting.
+module udc_pkt_chk
+  import udc_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input udc_cfg_sets_t                       cfg_sets,
+    input logic                                cfg_pkt_frame_valid,
+    input logic                                cfg_pkt_frame_set,
+    input logic                                pkt_cfg_frame_done,
+    input logic                                pkt_cfg_frame_set,
+    input logic          [  NumCores-1:0][3:0] rbuf_pkt_count,
+    input logic          [  NumCores-1:0][3:0] pkt_rbuf_take,
+    input logic                                m_axis_tvalid,
+    input logic                                m_axis_tready,
+    input logic          [  OutDataW-1:0]      m_axis_tdata,
+    input logic          [  OutBytes-1:0]      m_axis_tkeep,
+    input logic                                m_axis_tlast,
+    input logic                                m_axis_tuser,
+    input logic                                pkt_stat_frame_done,
+    input logic                                pkt_stat_frame_set,
+    input logic          [          31:0]      pkt_stat_frame_bytes,
+    input logic          [           1:0]      queue_valid_q,
+    input logic          [           2:0]      fill,
+    input logic          [           2:0]      out_valid_q,
+    input logic                                lanes_valid_q,
+    input logic          [PicHeightW-1:0]      lines_left_q,
+    input logic          [    ChunkW-1:0]      chunk_left_q,
+    input logic          [           1:0]      phase_q
+);
+
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned PhaseLines = 2;
+  localparam int unsigned PacketBytesW = 16;
+  localparam int unsigned FrameBytesW = 32;
+
+  // LINK RULES
+  udc_handshake_chk #(
+      .Width(OutDataW + OutBytes + 2)
+  ) u_axis_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_axis_tvalid),
+      .ready(m_axis_tready),
+      .data ({m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tuser})
+  );
+
+  valid_low_in_reset_a :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid)
+  else $error("m_axis_tvalid high in reset");
+
+  keep_contiguous_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> (m_axis_tkeep != '0) && ((m_axis_tkeep & (m_axis_tkeep + 1'b1)) == '0))
+  else $error("tkeep is not a run of low bytes");
+
+  keep_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tlast |-> m_axis_tkeep == '1)
+  else $error("partial beat before the end of a packet");
+
+  // TAKES
+  for (genvar col = 0; col < NumCores; col++) begin : gen_take
+    take_le_count_a :
+    assert property (@(posedge clk) disable iff (!rst_n) pkt_rbuf_take[col] <= rbuf_pkt_count[col])
+    else $error("column %0d: take above count", col);
+
+    count_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n) rbuf_pkt_count[col] <= 4'(OutBytes))
+    else $error("column %0d: count above a beat", col);
+  end
+
+  logic [5:0] take_sum;
+  always_comb begin
+    take_sum = '0;
+    for (int unsigned col = 0; col < NumCores; col++) begin
+      take_sum = take_sum + 6'(pkt_rbuf_take[col]);
+    end
+  end
+
+  take_beat_a :
+  assert property (@(posedge clk) disable iff (!rst_n) take_sum <= 6'(OutBytes))
+  else $error("more than a beat taken in one cycle");
+
+  take_in_lines_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (take_sum != '0) |-> (phase_q == 2'(PhaseLines)))
+  else $error("bytes taken outside the line packets");
+
+  // QUEUES
+  fill_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fill <= 3'(OutDepth))
+  else $error("more beats in flight than output slots");
+
+  fill_matches_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill == 3'(lanes_valid_q) + 3'(out_valid_q[0]) + 3'(out_valid_q[1]) + 3'(out_valid_q[2]))
+  else $error("credit count disagrees with the beats in flight");
+
+  out_packed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!out_valid_q[1] || out_valid_q[0]) && (!out_valid_q[2] || out_valid_q[1]))
+  else $error("output queue has a hole");
+
+  queue_packed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_valid_q[1] || queue_valid_q[0])
+  else $error("frame queue has a hole");
+
+  // A beat spans at most two chunks only because a chunk is at least a beat.
+  bound_set_shape_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_pkt_frame_valid |-> (cfg_sets[cfg_pkt_frame_set].chunk_size >= ChunkW'(OutBytes)) &&
+      (cfg_sets[cfg_pkt_frame_set].slice_cols inside {[3'd1 : 3'(NumCores)]}) &&
+      (cfg_sets[cfg_pkt_frame_set].pic_height != '0))
+  else $error("frame bound with a geometry the packetizer cannot frame");
+
+  queue_no_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_pkt_frame_valid |-> !queue_valid_q[1])
+  else $error("frame bound while two frames wait");
+
+  line_state_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (phase_q == 2'(PhaseLines)) |-> (lines_left_q != '0) && (chunk_left_q != '0))
+  else $error("line position out of range");
+
+  // FRAME TRACKING
+  // Frames in bind order, the oldest first. The link frame is the oldest whose
+  // last packet has not left.
+  logic [             1:0] bound_valid_q;
+  logic [             1:0] bound_set_q;
+  logic                    sent_pending_q;
+  logic                    header_sent_q;
+  logic [  PicHeightW-1:0] lines_sent_q;
+  logic [PacketBytesW-1:0] packet_bytes_q;
+  logic [ FrameBytesW-1:0] frame_bytes_q;
+  logic [ FrameBytesW-1:0] frame_total_q;
+  logic                    link_valid;
+  logic                    link_set;
+  logic [             2:0] link_cols;
+  logic [      ChunkW-1:0] link_chunk;
+  logic [  PicHeightW-1:0] link_lines;
+  logic                    handshake;
+  logic [             3:0] beat_bytes;
+  logic [PacketBytesW-1:0] packet_bytes;
+  logic [PacketBytesW-1:0] packet_expected;
+  logic                    packet_end;
+  logic                    frame_sent;
+
+  assign link_valid = sent_pending_q ? bound_valid_q[1] : bound_valid_q[0];
+  assign link_set   = sent_pending_q ? bound_set_q[1] : bound_set_q[0];
+  assign link_cols  = cfg_sets[link_set].slice_cols;
+  assign link_chunk = cfg_sets[link_set].chunk_size;
+  assign link_lines = cfg_sets[link_set].pic_height;
+  assign handshake  = m_axis_tvalid && m_axis_tready;
+
+  always_comb begin
+    beat_bytes = '0;
+    for (int unsigned lane = 0; lane < OutBytes; lane++) begin
+      beat_bytes = beat_bytes + 4'(m_axis_tkeep[lane]);
+    end
+  end
+
+  assign packet_bytes = packet_bytes_q + PacketBytesW'(beat_bytes);
+  assign packet_expected = header_sent_q ?
+      PacketBytesW'(link_cols) * PacketBytesW'(link_chunk) :
+      PacketBytesW'(HeaderBytes);
+  assign packet_end = handshake && m_axis_tlast;
+  assign frame_sent = packet_end && header_sent_q && (lines_sent_q + PicHeightW'(1) == link_lines);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_valid_q  <= '0;
+      bound_set_q    <= '0;
+      sent_pending_q <= 1'b0;
+      header_sent_q  <= 1'b0;
+      lines_sent_q   <= '0;
+      packet_bytes_q <= '0;
+      frame_bytes_q  <= '0;
+      frame_total_q  <= '0;
+    end else begin
+      if (pkt_cfg_frame_done) begin
+        bound_valid_q  <= {1'b0, bound_valid_q[1]};
+        bound_set_q    <= {1'b0, bound_set_q[1]};
+        sent_pending_q <= 1'b0;
+        if (cfg_pkt_frame_valid) begin
+          bound_valid_q[bound_valid_q[1]] <= 1'b1;
+          bound_set_q[bound_valid_q[1]]   <= cfg_pkt_frame_set;
+        end
+      end else if (cfg_pkt_frame_valid) begin
+        bound_valid_q[bound_valid_q[0]] <= 1'b1;
+        bound_set_q[bound_valid_q[0]]   <= cfg_pkt_frame_set;
+      end
+      if (handshake) begin
+        packet_bytes_q <= m_axis_tlast ? '0 : packet_bytes;
+        frame_bytes_q  <= frame_sent ? '0 : frame_bytes_q + FrameBytesW'(beat_bytes);
+      end
+      if (packet_end) begin
+        header_sent_q <= !frame_sent;
+        lines_sent_q  <= (frame_sent || !header_sent_q) ? '0 : lines_sent_q + PicHeightW'(1);
+      end
+      if (frame_sent) begin
+        sent_pending_q <= 1'b1;
+        frame_total_q  <= frame_bytes_q + FrameBytesW'(beat_bytes);
+      end
+    end
+  end
+
+  beat_in_frame_a :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> link_valid)
+  else $error("beat with no frame bound");
+
+  tuser_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> m_axis_tuser == (!header_sent_q && (packet_bytes_q == '0)))
+  else $error("tuser not on exactly the first beat of the header");
+
+  packet_length_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> (packet_bytes <= packet_expected) &&
+      (m_axis_tlast == (packet_bytes == packet_expected)))
+  else $error("packet of %0d bytes, expected %0d", packet_bytes, packet_expected);
+
+  frame_done_after_last_a :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_sent |=> pkt_cfg_frame_done)
+  else $error("no frame done after the frame's last packet");
+
+  frame_done_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_cfg_frame_done |-> sent_pending_q)
+  else $error("frame done without a sent frame");
+
+  frame_done_set_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pkt_cfg_frame_done |-> (pkt_cfg_frame_set == bound_set_q[0]) && bound_valid_q[0])
+  else $error("frame done names the wrong set");
+
+  frame_bytes_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pkt_stat_frame_done |-> pkt_stat_frame_bytes == frame_total_q)
+  else $error("frame byte count disagrees with the bytes sent");
+
+  done_pair_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pkt_cfg_frame_done == pkt_stat_frame_done) && (pkt_cfg_frame_set == pkt_stat_frame_set))
+  else $error("frame done differs between cfg and stat");
+
+  bind_free_set_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_pkt_frame_valid |-> !((bound_valid_q[0] && (bound_set_q[0] == cfg_pkt_frame_set)) ||
+      (bound_valid_q[1] && (bound_set_q[1] == cfg_pkt_frame_set))) || pkt_cfg_frame_done)
+  else $error("frame bound to a set in use");
+
+  // COVERAGE
+  spanning_beat_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (pkt_rbuf_take[0] != '0 && pkt_rbuf_take[1] != '0) ||
+      (pkt_rbuf_take[1] != '0 && pkt_rbuf_take[2] != '0) ||
+      (pkt_rbuf_take[2] != '0 && pkt_rbuf_take[3] != '0));
+
+  stalled_last_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tlast && !m_axis_tready);
+
+  back_to_back_frames_c :
+  cover property (@(posedge clk) disable iff (!rst_n) pkt_cfg_frame_done && m_axis_tvalid);
+
+endmodule
+
+bind udc_pkt udc_pkt_chk u_pkt_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .cfg_sets            (cfg_sets),
+    .cfg_pkt_frame_valid (cfg_pkt_frame_valid),
+    .cfg_pkt_frame_set   (cfg_pkt_frame_set),
+    .pkt_cfg_frame_done  (pkt_cfg_frame_done),
+    .pkt_cfg_frame_set   (pkt_cfg_frame_set),
+    .rbuf_pkt_count      (rbuf_pkt_count),
+    .pkt_rbuf_take       (pkt_rbuf_take),
+    .m_axis_tvalid       (m_axis_tvalid),
+    .m_axis_tready       (m_axis_tready),
+    .m_axis_tdata        (m_axis_tdata),
+    .m_axis_tkeep        (m_axis_tkeep),
+    .m_axis_tlast        (m_axis_tlast),
+    .m_axis_tuser        (m_axis_tuser),
+    .pkt_stat_frame_done (pkt_stat_frame_done),
+    .pkt_stat_frame_set  (pkt_stat_frame_set),
+    .pkt_stat_frame_bytes(pkt_stat_frame_bytes),
+    .queue_valid_q       (queue_valid_q),
+    .fill                (fill),
+    .out_valid_q         (out_valid_q),
+    .lanes_valid_q       (lanes_valid_q),
+    .lines_left_q        (lines_left_q),
+    .chunk_left_q        (chunk_left_q),
+    .phase_q             (phase_q)
+);
