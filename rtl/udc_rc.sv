@@ -1,0 +1,786 @@
+// Rate controller: QP of every group from the virtual buffer, and the stuffing that keeps it full.
+module udc_rc
+  import udc_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // A set and a tag carry fields for every unit, and this unit reads only its own.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  udc_cfg_sets_t              cfg_sets,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       pred_rc_qp_req_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  udc_gtag_t                  pred_rc_qp_req_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       pred_rc_qp_req_flat,
+    output logic                       rc_pred_qp_valid,
+    output logic          [   QpW-1:0] rc_pred_qp,
+    input  logic                       pred_rc_size_valid,
+    input  logic          [ SizeW-1:0] pred_rc_size,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  udc_gtag_t                  pred_rc_size_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                       rc_ec_stuff_valid,
+    output logic          [StuffW-1:0] rc_ec_stuff,
+    output logic                       rc_stat_overflow
+);
+
+  // LOCAL TYPES
+  // Headroom terms are compared with at most three group sizes of 112 bits, so they are
+  // saturated to SatW bits and summed in HeadW bits without changing any comparison.
+  localparam int unsigned SatW = 12;
+  localparam int unsigned HeadW = 14;
+  localparam int unsigned SmaxW = 7;  // midpoint group, up to 112 bits
+  localparam int unsigned RingDepth = 4;  // groups between a QP request and its size
+  localparam int unsigned RingW = $clog2(RingDepth);
+  localparam int unsigned CountW = 2;  // groups of the slice so far, saturating at 3
+  localparam int unsigned IdxW = $clog2(QpTableEntries);
+  localparam int unsigned PairW = RateQW + 1;
+  localparam int unsigned LumaMidBits = 4;  // flag, '10' and '0'
+  localparam int unsigned SubUnitPad = 10;
+
+  typedef logic signed [RcW-1:0] rc_bits_t;
+  typedef logic signed [HeadW-1:0] rc_head_t;
+  typedef logic [NumQp-1:0][SmaxW-1:0] smax_row_t;
+
+  typedef enum logic [1:0] {
+    UnitsFull   = 2'd0,  // luma and two 4:4:4 chroma units
+    UnitsLuma   = 2'd1,
+    UnitsOneSub = 2'd2,  // luma and one subsampled chroma unit
+    UnitsTwoSub = 2'd3
+  } units_e;
+
+  localparam rc_head_t SatMax = rc_head_t'((1 << (SatW - 1)) - 1);
+  localparam rc_head_t SatMin = -rc_head_t'(1 << (SatW - 1));
+
+  // Values that follow a configuration set.
+  typedef struct packed {
+    logic [QpTableEntries-1:0][QpW-1:0] table_norm;  // min(qp_table, QPmax)
+    logic [QpTableEntries-1:0][QpW-1:0] table_first;  // with the first-line offset
+    logic [NumThresholds-1:0] start_flags;  // BS >= T(i)
+    rc_bits_t room_start;  // SBX - Z(-1)
+    rc_bits_t room_start_last;  // last slice row of an odd 4:2:0 picture
+    rc_head_t room_start_sat;
+    rc_head_t room_start_last_sat;
+    logic single_row;
+  } rc_derived_t;
+
+  // The request side and the size side run apart by up to three groups. They meet in two
+  // four-entry rings indexed by the group number: a record per request for the group's size,
+  // and the state after each size for the QP request three groups later.
+  typedef struct packed {
+    rc_bits_t cap;
+    rc_bits_t buffer_left;   // BS - cap(n)
+    rc_bits_t rate_sum;      // R(n)
+    rc_bits_t room;          // SBX - Z(n)
+    rc_bits_t removal;       // R(n - K)
+    rc_head_t rate_margin;   // R(n) - R(n - K)
+    rc_head_t room_margin;   // SBX - Z(n) - R(n - K)
+    rc_bits_t removal_fill;  // F(n) when C(n) = R(n - K)
+    logic     removal_over;  // R(n - K) > cap(n)
+  } rc_record_t;
+
+  // Size side to request side, the state after group n for the QP of group n + 3.
+  typedef struct packed {
+    logic [NumThresholds-1:0] flags;       // F(n) >= T(i)
+    rc_head_t                 rate_slack;  // R(n) - C(n)
+    rc_head_t                 room_slack;  // SBX - Z(n) - C(n)
+  } rc_result_t;
+
+  // FUNCTIONS
+  function automatic rc_head_t saturate(input rc_bits_t value);
+    if (value > rc_bits_t'(SatMax)) begin
+      return SatMax;
+    end else if (value < rc_bits_t'(SatMin)) begin
+      return SatMin;
+    end
+    return rc_head_t'(value);
+  endfunction
+
+  function automatic rc_head_t head_min(input rc_head_t first, input rc_head_t second);
+    return (first < second) ? first : second;
+  endfunction
+
+  // Midpoint size of a group at every QP, for one bit depth and unit set.
+  function automatic smax_row_t smax_row(input int depth, input units_e unit_set);
+    smax_row_t row;
+    int        luma_width;
+    int        chroma_width;
+    int        luma_bits;
+    int        unit_full;
+    int        unit_sub;
+    for (int qp = 0; qp < NumQp; qp++) begin
+      luma_width   = depth - qp / 2;
+      chroma_width = depth - (qp + 1) / 2;
+      luma_bits    = LumaMidBits + 3 * luma_width;
+      unit_full    = (3 * chroma_width > MinUnitBits) ? 3 * chroma_width : MinUnitBits;
+      unit_sub     = (3 * chroma_width > SubUnitPad) ? 3 * chroma_width : SubUnitPad;
+      if (chroma_width < 1) begin
+        row[qp] = '0;
+      end else begin
+        case (unit_set)
+          UnitsFull:   row[qp] = SmaxW'(luma_bits + 2 * unit_full);
+          UnitsLuma:   row[qp] = SmaxW'(luma_bits);
+          UnitsOneSub: row[qp] = SmaxW'(luma_bits + unit_sub);
+          default:     row[qp] = SmaxW'(luma_bits + 2 * unit_sub);
+        endcase
+      end
+    end
+    return row;
+  endfunction
+
+  localparam smax_row_t SmaxFull8 = smax_row(8, UnitsFull);
+  localparam smax_row_t SmaxLuma8 = smax_row(8, UnitsLuma);
+  localparam smax_row_t SmaxOne8 = smax_row(8, UnitsOneSub);
+  localparam smax_row_t SmaxTwo8 = smax_row(8, UnitsTwoSub);
+  localparam smax_row_t SmaxFull10 = smax_row(10, UnitsFull);
+  localparam smax_row_t SmaxLuma10 = smax_row(10, UnitsLuma);
+  localparam smax_row_t SmaxOne10 = smax_row(10, UnitsOneSub);
+  localparam smax_row_t SmaxTwo10 = smax_row(10, UnitsTwoSub);
+  localparam smax_row_t SmaxFull12 = smax_row(12, UnitsFull);
+  localparam smax_row_t SmaxLuma12 = smax_row(12, UnitsLuma);
+  localparam smax_row_t SmaxOne12 = smax_row(12, UnitsOneSub);
+  localparam smax_row_t SmaxTwo12 = smax_row(12, UnitsTwoSub);
+
+  function automatic smax_row_t smax_lookup(input logic [BpcW-1:0] bpc, input units_e unit_set);
+    case (bpc)
+      BpcW'(8): begin
+        case (unit_set)
+          UnitsFull:   return SmaxFull8;
+          UnitsLuma:   return SmaxLuma8;
+          UnitsOneSub: return SmaxOne8;
+          default:     return SmaxTwo8;
+        endcase
+      end
+      BpcW'(10): begin
+        case (unit_set)
+          UnitsFull:   return SmaxFull10;
+          UnitsLuma:   return SmaxLuma10;
+          UnitsOneSub: return SmaxOne10;
+          default:     return SmaxTwo10;
+        endcase
+      end
+      default: begin
+        case (unit_set)
+          UnitsFull:   return SmaxFull12;
+          UnitsLuma:   return SmaxLuma12;
+          UnitsOneSub: return SmaxOne12;
+          default:     return SmaxTwo12;
+        endcase
+      end
+    endcase
+  endfunction
+
+  // Midpoint size at QPmax, where every sample takes one bit.
+  function automatic logic [SmaxW-1:0] smax_at_qpmax(input units_e unit_set);
+    case (unit_set)
+      UnitsFull:   return SmaxW'(LumaMidBits + 3 + 2 * MinUnitBits);
+      UnitsLuma:   return SmaxW'(LumaMidBits + 3);
+      UnitsOneSub: return SmaxW'(LumaMidBits + 3 + SubUnitPad);
+      default:     return SmaxW'(LumaMidBits + 3 + 2 * SubUnitPad);
+    endcase
+  endfunction
+
+  // Chroma units a group codes, from its position and the components of its line.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic units_e units_of(input udc_chroma_e chroma, input udc_gtag_t tag);
+    logic cb_unit;
+    logic cr_unit;
+    cb_unit = tag.chroma_lines[0] && !tag.group[0];
+    cr_unit = tag.chroma_lines[1] && (tag.group[0] || tag.line_last);
+    if (chroma == Chroma444) begin
+      return UnitsFull;
+    end else if (cb_unit && cr_unit) begin
+      return UnitsTwoSub;
+    end else if (cb_unit || cr_unit) begin
+      return UnitsOneSub;
+    end
+    return UnitsLuma;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [IdxW-1:0] count_flags(input logic [NumThresholds-1:0] flags);
+    logic [15:0]      padded;
+    logic [ 7:0][1:0] pairs;
+    logic [ 3:0][2:0] quads;
+    logic [ 1:0][3:0] octets;
+    padded = 16'(flags);
+    for (int i = 0; i < 8; i++) begin
+      pairs[i] = 2'(padded[2*i]) + 2'(padded[2*i+1]);
+    end
+    for (int i = 0; i < 4; i++) begin
+      quads[i] = 3'(pairs[2*i]) + 3'(pairs[2*i+1]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      octets[i] = 4'(quads[2*i]) + 4'(quads[2*i+1]);
+    end
+    return IdxW'(octets[0]) + IdxW'(octets[1]);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rc_derived_t derive(input udc_cfg_t cfg);
+    rc_derived_t                   result;
+    logic signed [        QpW+1:0] shifted;
+    logic        [SliceGroupW+4:0] groups_total;
+    logic        [SliceGroupW+4:0] slice_floor;
+    logic        [SliceGroupW+4:0] odd_lines;
+    logic        [       GroupW:0] sub_units;
+    logic        [     GroupW+4:0] extra_units;
+    for (int i = 0; i < QpTableEntries; i++) begin
+      result.table_norm[i] = (cfg.qp_table[i] > cfg.qp_max) ? cfg.qp_max : cfg.qp_table[i];
+      shifted = (QpW + 2)'(signed'({1'b0, result.table_norm[i]})) +
+          (QpW + 2)'(cfg.first_line_offset);
+      if (shifted < 0) begin
+        result.table_first[i] = '0;
+      end else if (shifted > (QpW + 2)'(signed'({1'b0, cfg.qp_max}))) begin
+        result.table_first[i] = cfg.qp_max;
+      end else begin
+        result.table_first[i] = QpW'(shifted);
+      end
+    end
+    for (int i = 0; i < NumThresholds; i++) begin
+      result.start_flags[i] = (cfg.buffer_size >= cfg.thresh[i]);
+    end
+
+    // Z(-1), the QPmax midpoint bits of the whole slice: 7 per group and 10 per chroma
+    // unit pair or subsampled unit, written as shifts and adds.
+    groups_total = (SliceGroupW + 5)'(cfg.slice_groups);
+    odd_lines    = cfg.groups[0] ? (SliceGroupW + 5)'(cfg.slice_height) : '0;
+    case (cfg.chroma)
+      Chroma422:
+      slice_floor = (groups_total << 4) + groups_total + (odd_lines << 3) + (odd_lines << 1);
+      Chroma420:
+      slice_floor = (groups_total << 3) + (groups_total << 2) + (odd_lines << 2) + odd_lines;
+      default: slice_floor = (groups_total << 4) + groups_total;
+    endcase
+    sub_units = (GroupW + 1)'(cfg.groups) + (GroupW + 1)'(1);
+    extra_units = (GroupW + 5)'(sub_units >> 1);
+    result.room_start = rc_bits_t'(cfg.slice_bits) - rc_bits_t'(cfg.mux_reserve) -
+        rc_bits_t'(slice_floor);
+    if (cfg.chroma == Chroma420 && cfg.pic_height[0]) begin
+      result.room_start_last = result.room_start - (rc_bits_t'(extra_units) << 3) -
+          (rc_bits_t'(extra_units) << 1);
+    end else begin
+      result.room_start_last = result.room_start;
+    end
+    result.room_start_sat = saturate(result.room_start);
+    result.room_start_last_sat = saturate(result.room_start_last);
+    result.single_row = (cfg.pic_height == PicHeightW'(cfg.slice_height));
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // DERIVED VALUES PER SET
+  // The set a frame uses is written at its start, several cycles before its first request,
+  // so these registers simply follow both sets every cycle.
+  rc_derived_t [1:0] derived_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      derived_q <= '0;
+    end else begin
+      for (int set = 0; set < 2; set++) begin
+        derived_q[set] <= derive(cfg_sets[set]);
+      end
+    end
+  end
+
+  // REQUEST STAGE 0
+  logic                                      req_accept;
+  logic                                      req_first;
+  /* verilator lint_off UNUSEDSIGNAL */
+  udc_cfg_t                                  req_cfg;
+  udc_cfg_t                                  gen_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rc_derived_t                               req_derived;
+  logic                                      slice_set_q;
+  logic                                      gen_set;
+  logic        [        CountW-1:0]          group_count_q;
+  logic        [        CountW-1:0]          group_count_now;
+  logic                                      index_below_two;
+  logic                                      index_below_three;
+  logic        [         RingW-1:0]          req_ptr_q;
+  logic        [         RingW-1:0]          req_result_ptr;
+
+  logic                                      cur_restart;
+  logic                                      cur_advance;
+  logic                                      catchup_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [        GroupW-1:0]          cur_group;  // observed by the checker
+  logic        [        GroupW-1:0]          lag_group;  // the lagged sequence serves its sum only
+  logic        [        RateQW-1:0]          lag_rate;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [        RateQW-1:0]          cur_rate;
+  logic        [    SliceBitsW-1:0]          cur_sum;
+  logic                                      lag_on_q;
+  logic                                      lag_on_now;
+  logic        [        DelayW-1:0]          lag_left_q;
+  logic        [        DelayW-1:0]          lag_left_now;
+  logic                                      lag_due;
+  logic                                      lag_restart;
+  logic                                      lag_advance;
+  logic        [    SliceBitsW-1:0]          lag_sum;
+
+  logic        [    PicHeightW-1:0]          lines_after_q;
+  logic        [    PicHeightW-1:0]          lines_after_now;
+  logic                                      next_last_row_q;
+  logic                                      last_row_now;
+
+  units_e                                    req_units;
+  smax_row_t                                 req_smax;
+  logic        [         SmaxW-1:0]          req_qpmax_size;
+  logic        [        RateQW-1:0]          req_rate;
+  rc_bits_t                                  req_rate_sum;
+  rc_bits_t                                  req_removal;
+  rc_bits_t                                  room_q;
+  rc_bits_t                                  room_start_now;
+  rc_bits_t                                  room_prev;
+  rc_bits_t                                  room_now;
+  rc_bits_t                                  cap_diff;
+  rc_bits_t                                  cap_now;
+  rc_head_t                                  room_start_sat;
+  rc_head_t                                  rate_margin_now;
+  rc_head_t                                  room_margin_now;
+
+  rc_head_t                                  rate_margin1_q;
+  rc_head_t                                  rate_margin2_q;
+  rc_head_t                                  room_margin1_q;
+  rc_head_t                                  room_margin2_q;
+  rc_head_t                                  room_start_sat_q;
+  logic        [        RateQW-1:0]          rate1_q;
+  logic        [         PairW-1:0]          rate_pair_q;
+  logic        [         SmaxW-1:0]          qpmax_size1_q;
+  logic        [           SmaxW:0]          qpmax_pair_q;
+  rc_head_t                                  rate_margin1;
+  rc_head_t                                  rate_margin2;
+  rc_head_t                                  room_margin1;
+  rc_head_t                                  room_margin2;
+  logic        [        RateQW-1:0]          rate1;
+  logic        [         PairW-1:0]          rate_pair;
+  logic        [         SmaxW-1:0]          qpmax_size1;
+  logic        [           SmaxW:0]          qpmax_pair;
+
+  rc_result_t  [     RingDepth-1:0]          result_q;
+  rc_result_t                                prior_result;
+  logic                                      q1_valid_q;
+  logic        [         SmaxW-1:0]          smax_last_q;
+  logic        [         SmaxW-1:0]          smax_prev_q;
+  logic        [         SmaxW-1:0]          smax_before_last;
+  rc_head_t                                  head_rate_c;
+  rc_head_t                                  head_room_c;
+  rc_head_t                                  head_rate_2;
+  rc_head_t                                  head_room_2;
+  rc_head_t                                  head_2;
+  rc_head_t                                  head_rate_1;
+  rc_head_t                                  head_room_1;
+  logic        [         NumQp-1:0]          fit_now;
+  logic        [          IdxW-1:0]          table_index;
+  logic        [QpTableEntries-1:0][QpW-1:0] table_now;
+  logic        [           QpW-1:0]          qp_start_now;
+
+  assign req_accept = pred_rc_qp_req_valid;
+  assign req_first = pred_rc_qp_req_tag.slice_first;
+  assign req_cfg = cfg_sets[pred_rc_qp_req_tag.set_id];
+  assign req_derived = derived_q[pred_rc_qp_req_tag.set_id];
+
+  // Group index in the slice
+  assign group_count_now = req_first ? '0 : group_count_q;
+  assign index_below_two = (group_count_now < CountW'(2));
+  assign index_below_three = (group_count_now < CountW'(3));
+  assign req_result_ptr = req_ptr_q + RingW'(1);
+
+  // Rate sequences
+  // The current sequence restarts on the first group of a slice and catches up one group
+  // in the next cycle, so it shows group n at request n from the second request on.
+  assign gen_set = (req_accept && req_first) ? pred_rc_qp_req_tag.set_id : slice_set_q;
+  assign gen_cfg = cfg_sets[gen_set];
+  assign cur_restart = req_accept && req_first;
+  assign cur_advance = (req_accept && !req_first) || catchup_q;
+
+  assign lag_on_now = !req_first && lag_on_q;
+  assign lag_left_now = req_first ? (req_cfg.removal_delay - DelayW'(1)) : lag_left_q;
+  assign lag_due = req_first ? (req_cfg.removal_delay == DelayW'(1)) : (lag_left_q == '0);
+  assign lag_restart = req_accept && !lag_on_now && lag_due;
+  assign lag_advance = req_accept && lag_on_now;
+
+  udc_rate_seq u_rate_cur (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .restart (cur_restart),
+      .advance (cur_advance),
+      .rate_q  (gen_cfg.rate_q),
+      .rate_r  (gen_cfg.rate_r),
+      .groups  (gen_cfg.groups),
+      .group   (cur_group),
+      .rate    (cur_rate),
+      .rate_sum(cur_sum)
+  );
+
+  udc_rate_seq u_rate_lag (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .restart (lag_restart),
+      .advance (lag_advance),
+      .rate_q  (gen_cfg.rate_q),
+      .rate_r  (gen_cfg.rate_r),
+      .groups  (gen_cfg.groups),
+      .group   (lag_group),
+      .rate    (lag_rate),
+      .rate_sum(lag_sum)
+  );
+
+  // Last slice row of the frame
+  assign lines_after_now = (pred_rc_qp_req_tag.frame_first ? req_cfg.pic_height : lines_after_q) -
+      PicHeightW'(req_cfg.slice_height);
+  assign last_row_now = pred_rc_qp_req_tag.frame_first ? req_derived.single_row : next_last_row_q;
+
+  // Rate, cap and margins of group n
+  assign req_units = units_of(req_cfg.chroma, pred_rc_qp_req_tag);
+  assign req_smax = smax_lookup(req_cfg.bpc, req_units);
+  assign req_qpmax_size = smax_at_qpmax(req_units);
+  assign req_rate = req_first ? req_cfg.rate_q : cur_rate;
+  assign req_rate_sum = req_first ? rc_bits_t'(req_cfg.rate_q) : rc_bits_t'(cur_sum);
+  assign req_removal = lag_on_now ? rc_bits_t'(lag_sum) : '0;
+
+  assign room_start_now = last_row_now ? req_derived.room_start_last : req_derived.room_start;
+  assign room_prev = req_first ? room_start_now : room_q;
+  assign room_now = room_prev + rc_bits_t'(req_qpmax_size);
+  assign cap_diff = req_rate_sum - room_prev - rc_bits_t'(req_qpmax_size);
+  assign cap_now = (cap_diff <= 0) ? req_rate_sum : room_now;
+  assign room_start_sat = last_row_now ? req_derived.room_start_last_sat :
+      req_derived.room_start_sat;
+  assign rate_margin_now = saturate(req_rate_sum - req_removal);
+  assign room_margin_now = saturate(room_prev + rc_bits_t'(req_qpmax_size) - req_removal);
+
+  // History of groups n - 1 and n - 2; none before the first group of a slice
+  assign rate_margin1 = req_first ? '0 : rate_margin1_q;
+  assign rate_margin2 = req_first ? '0 : rate_margin2_q;
+  assign room_margin1 = req_first ? room_start_sat : room_margin1_q;
+  assign room_margin2 = req_first ? room_start_sat : room_margin2_q;
+  assign rate1 = req_first ? '0 : rate1_q;
+  assign rate_pair = req_first ? '0 : rate_pair_q;
+  assign qpmax_size1 = req_first ? '0 : qpmax_size1_q;
+  assign qpmax_pair = req_first ? '0 : qpmax_pair_q;
+
+  // State after group n - 3
+  always_comb begin
+    if (index_below_three) begin
+      prior_result.flags      = req_derived.start_flags;
+      prior_result.rate_slack = '0;
+      prior_result.room_slack = req_first ? room_start_sat : room_start_sat_q;
+    end else begin
+      prior_result = result_q[req_result_ptr];
+    end
+  end
+
+  // Guard terms: Y projected over groups n - 2 and n - 1 against cap(n)
+  assign smax_before_last = index_below_two ? '0 : (q1_valid_q ? smax_last_q : smax_prev_q);
+  assign head_rate_c = prior_result.rate_slack + rc_head_t'(rate_pair) + rc_head_t'(req_rate) -
+      rc_head_t'(smax_before_last);
+  assign head_room_c = prior_result.room_slack + rc_head_t'(qpmax_pair) +
+      rc_head_t'(req_qpmax_size) - rc_head_t'(smax_before_last);
+  assign head_rate_2 = rate_margin2 + rc_head_t'(rate1) + rc_head_t'(req_rate);
+  assign head_room_2 = room_margin2 + rc_head_t'(qpmax_size1) + rc_head_t'(req_qpmax_size);
+  assign head_2 = head_min(head_rate_2, head_room_2);
+  assign head_rate_1 = rate_margin1 + rc_head_t'(req_rate);
+  assign head_room_1 = room_margin1 + rc_head_t'(req_qpmax_size);
+
+  always_comb begin
+    for (int qp = 0; qp < NumQp; qp++) begin
+      fit_now[qp] = (QpW'(qp) <= req_cfg.qp_max) &&
+          (rc_head_t'(req_smax[qp]) <= head_rate_1) && (rc_head_t'(req_smax[qp]) <= head_room_1);
+    end
+  end
+
+  // Table, first line and flatness
+  assign table_index = count_flags(prior_result.flags);
+
+  always_comb begin
+    for (int i = 0; i < QpTableEntries; i++) begin
+      table_now[i] = pred_rc_qp_req_tag.first_line ? req_derived.table_first[i] :
+          req_derived.table_norm[i];
+      if (pred_rc_qp_req_flat && (table_now[i] > req_cfg.flat_qp)) begin
+        table_now[i] = req_cfg.flat_qp;
+      end
+    end
+  end
+
+  assign qp_start_now = table_now[table_index];
+
+  // Request side state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_set_q      <= 1'b0;
+      group_count_q    <= '0;
+      req_ptr_q        <= '0;
+      lag_on_q         <= 1'b0;
+      lag_left_q       <= '0;
+      lines_after_q    <= '0;
+      next_last_row_q  <= 1'b0;
+      room_q           <= '0;
+      room_start_sat_q <= '0;
+      rate_margin1_q   <= '0;
+      rate_margin2_q   <= '0;
+      room_margin1_q   <= '0;
+      room_margin2_q   <= '0;
+      rate1_q          <= '0;
+      rate_pair_q      <= '0;
+      qpmax_size1_q    <= '0;
+      qpmax_pair_q     <= '0;
+    end else if (req_accept) begin
+      group_count_q  <= (group_count_now == CountW'(3)) ? group_count_now :
+          group_count_now + CountW'(1);
+      req_ptr_q <= req_ptr_q + RingW'(1);
+      lag_on_q <= lag_on_now || lag_due;
+      lag_left_q <= lag_left_now - DelayW'(1);
+      room_q <= room_now;
+      rate_margin1_q <= rate_margin_now;
+      rate_margin2_q <= rate_margin1;
+      room_margin1_q <= room_margin_now;
+      room_margin2_q <= room_margin1;
+      rate1_q <= req_rate;
+      rate_pair_q <= PairW'(rate1) + PairW'(req_rate);
+      qpmax_size1_q <= req_qpmax_size;
+      qpmax_pair_q <= (SmaxW + 1)'(qpmax_size1) + (SmaxW + 1)'(req_qpmax_size);
+      if (req_first) begin
+        slice_set_q      <= pred_rc_qp_req_tag.set_id;
+        lines_after_q    <= lines_after_now;
+        next_last_row_q  <= (lines_after_now == PicHeightW'(req_cfg.slice_height));
+        room_start_sat_q <= room_start_sat;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      catchup_q <= 1'b0;
+    end else if (cur_restart || catchup_q) begin
+      catchup_q <= cur_restart;
+    end
+  end
+
+  // REQUEST STAGE 1
+  logic                  q1_first_q;
+  logic                  q1_set_q;
+  logic      [RingW-1:0] q1_ptr_q;
+  smax_row_t             q1_smax_q;
+  logic      [NumQp-1:0] q1_fit_q;
+  logic      [  QpW-1:0] q1_qp_start_q;
+  logic      [  QpW-1:0] q1_qp_max_q;
+  logic      [SmaxW-1:0] q1_qpmax_size_q;
+  rc_head_t              q1_head_rate_c_q;
+  rc_head_t              q1_head_room_c_q;
+  rc_head_t              q1_head_2_q;
+  rc_bits_t              q1_cap_q;
+  rc_bits_t              q1_rate_sum_q;
+  rc_bits_t              q1_room_q;
+  rc_bits_t              q1_removal_q;
+  rc_head_t              q1_rate_margin_q;
+  rc_head_t              q1_room_margin_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q1_valid_q <= 1'b0;
+    end else begin
+      q1_valid_q <= req_accept;  // valid bits move every cycle
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q1_first_q       <= 1'b0;
+      q1_set_q         <= 1'b0;
+      q1_ptr_q         <= '0;
+      q1_smax_q        <= '0;
+      q1_fit_q         <= '0;
+      q1_qp_start_q    <= '0;
+      q1_qp_max_q      <= '0;
+      q1_qpmax_size_q  <= '0;
+      q1_head_rate_c_q <= '0;
+      q1_head_room_c_q <= '0;
+      q1_head_2_q      <= '0;
+      q1_cap_q         <= '0;
+      q1_rate_sum_q    <= '0;
+      q1_room_q        <= '0;
+      q1_removal_q     <= '0;
+      q1_rate_margin_q <= '0;
+      q1_room_margin_q <= '0;
+    end else if (req_accept) begin
+      q1_first_q       <= req_first;
+      q1_set_q         <= pred_rc_qp_req_tag.set_id;
+      q1_ptr_q         <= req_ptr_q;
+      q1_smax_q        <= req_smax;
+      q1_fit_q         <= fit_now;
+      q1_qp_start_q    <= qp_start_now;
+      q1_qp_max_q      <= req_cfg.qp_max;
+      q1_qpmax_size_q  <= req_qpmax_size;
+      q1_head_rate_c_q <= head_rate_c;
+      q1_head_room_c_q <= head_room_c;
+      q1_head_2_q      <= head_2;
+      q1_cap_q         <= cap_now;
+      q1_rate_sum_q    <= req_rate_sum;
+      q1_room_q        <= room_now;
+      q1_removal_q     <= req_removal;
+      q1_rate_margin_q <= rate_margin_now;
+      q1_room_margin_q <= room_margin_now;
+    end
+  end
+
+  // Guard search over all QPs in parallel
+  logic     [SmaxW-1:0] smax_last;
+  rc_head_t             limit_rate_c;
+  rc_head_t             limit_room_c;
+  rc_head_t             limit_2;
+  logic     [NumQp-1:0] qp_ok;
+  logic     [NumQp-1:0] qp_pick;
+  logic     [  QpW-1:0] qp_pick_value;
+  logic     [SmaxW-1:0] smax_pick_value;
+  logic     [  QpW-1:0] qp_issue;
+  logic     [SmaxW-1:0] smax_issue;
+
+  assign smax_last = q1_first_q ? '0 : smax_last_q;
+  assign limit_rate_c = q1_head_rate_c_q - rc_head_t'(smax_last);
+  assign limit_room_c = q1_head_room_c_q - rc_head_t'(smax_last);
+  assign limit_2 = q1_head_2_q - rc_head_t'(smax_last);
+
+  always_comb begin
+    for (int qp = 0; qp < NumQp; qp++) begin
+      qp_ok[qp] = q1_fit_q[qp] && (QpW'(qp) >= q1_qp_start_q) &&
+          (rc_head_t'(q1_smax_q[qp]) <= limit_rate_c) &&
+          (rc_head_t'(q1_smax_q[qp]) <= limit_room_c) && (rc_head_t'(q1_smax_q[qp]) <= limit_2);
+    end
+  end
+
+  always_comb begin
+    qp_pick_value   = '0;
+    smax_pick_value = '0;
+    for (int qp = 0; qp < NumQp; qp++) begin
+      qp_pick[qp] = qp_ok[qp] && !(|(qp_ok & ((NumQp'(1) << qp) - NumQp'(1))));
+      qp_pick_value |= qp_pick[qp] ? QpW'(qp) : '0;
+      smax_pick_value |= qp_pick[qp] ? q1_smax_q[qp] : '0;
+    end
+  end
+
+  assign qp_issue   = (|qp_ok) ? qp_pick_value : q1_qp_max_q;
+  assign smax_issue = (|qp_ok) ? smax_pick_value : q1_qpmax_size_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      smax_last_q <= '0;
+      smax_prev_q <= '0;
+      rc_pred_qp  <= '0;
+    end else if (q1_valid_q) begin
+      smax_last_q <= smax_issue;
+      smax_prev_q <= smax_last;
+      rc_pred_qp  <= qp_issue;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_pred_qp_valid <= 1'b0;
+    end else begin
+      rc_pred_qp_valid <= q1_valid_q;  // valid bits move every cycle
+    end
+  end
+
+  // Record of group n for its size
+  /* verilator lint_off UNUSEDSIGNAL */
+  udc_cfg_t                   q1_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rc_record_t                 record_now;
+  rc_record_t [RingDepth-1:0] record_q;
+
+  assign q1_cfg = cfg_sets[q1_set_q];
+
+  always_comb begin
+    record_now.cap          = q1_cap_q;
+    record_now.buffer_left  = rc_bits_t'(q1_cfg.buffer_size) - q1_cap_q;
+    record_now.rate_sum     = q1_rate_sum_q;
+    record_now.room         = q1_room_q;
+    record_now.removal      = q1_removal_q;
+    record_now.rate_margin  = q1_rate_margin_q;
+    record_now.room_margin  = q1_room_margin_q;
+    record_now.removal_fill = record_now.buffer_left + q1_removal_q;
+    record_now.removal_over = (q1_removal_q > q1_cap_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_q <= '0;
+    end else if (q1_valid_q) begin
+      record_q[q1_ptr_q] <= record_now;
+    end
+  end
+
+  // SIZE STAGE
+  logic                    size_first;
+  /* verilator lint_off UNUSEDSIGNAL */
+  udc_cfg_t                size_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [ RingW-1:0] size_ptr_q;
+  rc_record_t              size_record;
+  rc_bits_t                c_q;
+  rc_bits_t                c_prev;
+  rc_bits_t                c_sum;
+  rc_bits_t                stuff_diff;
+  logic                    stuff_take;
+  logic       [StuffW-1:0] stuff_now;
+  rc_bits_t                c_next;
+  logic                    over_now;
+  rc_bits_t                fill_now;
+  rc_result_t              result_now;
+
+  assign size_first = pred_rc_size_tag.slice_first;
+  assign size_cfg = cfg_sets[pred_rc_size_tag.set_id];
+  assign size_record = record_q[size_ptr_q];
+
+  assign c_prev = size_first ? '0 : c_q;
+  assign c_sum = c_prev + rc_bits_t'(pred_rc_size);
+  assign stuff_diff = size_record.removal - c_sum;
+  assign stuff_take = (stuff_diff > 0);
+  assign stuff_now = stuff_take ? StuffW'(stuff_diff) : '0;
+  assign c_next = stuff_take ? size_record.removal : c_sum;
+  assign over_now = stuff_take ? size_record.removal_over : (c_sum > size_record.cap);
+
+  // F(n) = BS - cap(n) + C(n) against every threshold
+  assign fill_now = stuff_take ? size_record.removal_fill : c_sum + size_record.buffer_left;
+
+  always_comb begin
+    for (int i = 0; i < NumThresholds; i++) begin
+      result_now.flags[i] = (fill_now >= rc_bits_t'(size_cfg.thresh[i]));
+    end
+    if (stuff_take) begin
+      result_now.rate_slack = size_record.rate_margin;
+      result_now.room_slack = size_record.room_margin;
+    end else begin
+      result_now.rate_slack = saturate(size_record.rate_sum - c_sum);
+      result_now.room_slack = saturate(size_record.room - c_sum);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_ptr_q  <= '0;
+      c_q         <= '0;
+      result_q    <= '0;
+      rc_ec_stuff <= '0;
+    end else if (pred_rc_size_valid) begin
+      size_ptr_q           <= size_ptr_q + RingW'(1);
+      c_q                  <= c_next;
+      result_q[size_ptr_q] <= result_now;
+      rc_ec_stuff          <= stuff_now;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_ec_stuff_valid <= 1'b0;
+      rc_stat_overflow  <= 1'b0;
+    end else begin
+      rc_ec_stuff_valid <= pred_rc_size_valid;  // valid bits move every cycle
+      rc_stat_overflow  <= pred_rc_size_valid && over_now;
+    end
+  end
+
+endmodule
