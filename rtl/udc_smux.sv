@@ -1,0 +1,463 @@
+// Substream multiplexer: a decoder request model orders the balance FIFO words into one stream.
+module udc_smux
+  import udc_pkg::*;
+(
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  udc_cfg_sets_t                                                 cfg_sets,
+    input  logic          [NumSubstreams-1:0][         2:0]               ec_smux_count,
+    input  logic          [NumSubstreams-1:0][         3:0][MuxWordW-1:0] ec_smux_words,
+    input  logic          [NumSubstreams-1:0]                             ec_smux_word_last,
+    input  logic                                                          ec_smux_len_valid,
+    input  udc_glen_t                                                     ec_smux_len,
+    output logic          [              2:0]                             smux_rbuf_count,
+    output logic          [              3:0][MuxWordW-1:0]               smux_rbuf_words,
+    output logic                                                          smux_rbuf_slice_last
+);
+
+  // SIZES
+  localparam int Lanes = 4;
+  localparam int LaneW = $clog2(Lanes);
+  localparam int FifoWords = 512;  // one 128 x 64 RAM, see the sizing note below
+  localparam int FifoPtrW = $clog2(FifoWords) + 1;
+  localparam int WindowWords = 16;
+  localparam int WindowW = $clog2(WindowWords + 1);
+  localparam int LenDepth = 32;
+  localparam int LenPtrW = $clog2(LenDepth) + 1;
+  localparam int StepDepth = 32;
+  localparam int StepPtrW = $clog2(StepDepth) + 1;
+  localparam int WordCountW = 4;  // words of one substream in one step, up to 8
+  localparam int FunnelW = 4;  // funnel bits above maxSe, 0 to 15
+  localparam int SpanW = SsLenW + 1;
+  localparam int SubW = 2;
+  localparam int Runs = 2 * NumSubstreams;  // substream runs of two steps
+  localparam int RunIndexW = 3;
+  localparam int RunSumW = 6;
+
+  // Before its words are requested a substream holds about (M + 1) x maxSe
+  // bits of its slice, 165 words with maxSe = 98 and M = 26. The next slice
+  // writes behind a finished slice only while that slice's last requests
+  // drain at four words a cycle, so one RAM of 512 words holds both. The
+  // length queue holds at most M + 2 groups, and the step queue about M / 2
+  // steps at a slice end.
+
+  typedef struct packed {
+    logic                                 set_id;
+    logic                                 slice_last;
+    logic [NumSubstreams-1:0][SsLenW-1:0] len;
+  } len_entry_t;
+
+  typedef struct packed {
+    logic                                     last;   // holds the last word of its slice
+    logic [NumSubstreams-1:0][WordCountW-1:0] words;  // words per substream, 0, 1, 2 in order
+  } step_t;
+
+  // BALANCE FIFOS
+  logic [NumSubstreams-1:0][     LaneW:0]               fifo_pop;
+  logic [NumSubstreams-1:0][FifoPtrW-1:0]               fifo_fill;
+  logic [NumSubstreams-1:0][ WindowW-1:0]               fifo_avail;
+  logic [NumSubstreams-1:0]                             fifo_last_valid;
+  logic [NumSubstreams-1:0][FifoPtrW-1:0]               fifo_last_offset;
+  logic [NumSubstreams-1:0][   Lanes-1:0][MuxWordW-1:0] fifo_head;
+
+  for (genvar sub = 0; sub < NumSubstreams; sub++) begin : gen_fifo
+    udc_smux_fifo #(
+        .Words      (FifoWords),
+        .WindowWords(WindowWords)
+    ) u_fifo (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .push_count (ec_smux_count[sub]),
+        .push_words (ec_smux_words[sub]),
+        .push_last  (ec_smux_word_last[sub]),
+        .pop_count  (fifo_pop[sub]),
+        .fill       (fifo_fill[sub]),
+        .avail      (fifo_avail[sub]),
+        .last_valid (fifo_last_valid[sub]),
+        .last_offset(fifo_last_offset[sub]),
+        .head_words (fifo_head[sub])
+    );
+  end
+
+  // LENGTH QUEUE
+  len_entry_t               lq_mem_q                                [LenDepth];
+  logic       [LenPtrW-1:0] lq_wr_q;
+  logic       [LenPtrW-1:0] lq_rd_q;
+  logic       [LenPtrW-1:0] lq_count;
+  logic       [        1:0] lq_ends_q;  // slice-last entries queued
+  len_entry_t               lq_push_entry;
+  len_entry_t               lq_head;
+  logic                     lq_pop;
+  logic                     lq_en;
+
+  assign lq_push_entry.set_id     = ec_smux_len.tag.set_id;
+  assign lq_push_entry.slice_last = ec_smux_len.tag.slice_last;
+  assign lq_push_entry.len        = ec_smux_len.len;
+
+  always_ff @(posedge clk) begin
+    if (ec_smux_len_valid) begin
+      lq_mem_q[lq_wr_q[LenPtrW-2:0]] <= lq_push_entry;
+    end
+  end
+
+  assign lq_en = ec_smux_len_valid || lq_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lq_wr_q   <= '0;
+      lq_rd_q   <= '0;
+      lq_ends_q <= '0;
+    end else if (lq_en) begin
+      lq_wr_q <= lq_wr_q + LenPtrW'(ec_smux_len_valid);
+      lq_rd_q <= lq_rd_q + LenPtrW'(lq_pop);
+      lq_ends_q <= lq_ends_q + 2'(ec_smux_len_valid && ec_smux_len.tag.slice_last)
+                   - 2'(lq_pop && lq_head.slice_last);
+    end
+  end
+
+  assign lq_count = lq_wr_q - lq_rd_q;
+  assign lq_head  = lq_mem_q[lq_rd_q[LenPtrW-2:0]];
+
+  // REQUEST ENGINE
+  // The funnel of an active substream is tracked as its fill above maxSe,
+  // which the request rule keeps in 0 to 15 after every step.
+  logic  [    MuxDelayW-1:0]                 step_mux_delay;
+  logic  [       MaxSeW-1:0]                 step_max_se;
+  logic  [              1:0]                 step_subs;
+  logic                                      step_initial_q;
+  logic  [NumSubstreams-1:0][   FunnelW-1:0] funnel_q;
+  logic                                      hold_valid_q;
+  logic  [NumSubstreams-1:0][WordCountW-1:0] hold_words_q;
+
+  logic  [      LenPtrW-1:0]                 step_need;
+  logic                                      step_tail;
+  logic                                      step_ready;
+  logic                                      step_fire;
+  logic                                      step_final;
+  logic                                      step_busy;
+  logic  [   WordCountW-1:0]                 init_words;
+  logic  [      FunnelW-1:0]                 init_funnel;
+  logic  [NumSubstreams-1:0]                 step_active;
+  logic  [NumSubstreams-1:0][WordCountW-1:0] step_words;
+  logic  [NumSubstreams-1:0][   FunnelW-1:0] step_funnel;
+  logic                                      sq_push;
+  step_t                                     sq_push_entry;
+  logic                                      sq_space;
+  logic                                      engine_en;
+
+  assign step_mux_delay = cfg_sets[lq_head.set_id].mux_delay;
+  assign step_max_se    = cfg_sets[lq_head.set_id].max_se;
+  assign step_subs      = cfg_sets[lq_head.set_id].active_substreams;
+  assign step_need      = LenPtrW'(step_mux_delay) + LenPtrW'(!step_initial_q);
+  assign step_tail      = lq_ends_q != '0;
+  assign step_ready     = (lq_count != '0) && (step_tail || (lq_count >= step_need));
+  assign step_fire      = step_ready && sq_space;
+  assign step_final     = !step_initial_q && lq_head.slice_last;
+
+  assign init_words     = WordCountW'((SpanW'(step_max_se) + SpanW'(MuxWordW - 1)) >> 4);
+  assign init_funnel    = FunnelW'(0) - step_max_se[FunnelW-1:0];
+
+  for (genvar sub = 0; sub < NumSubstreams; sub++) begin : gen_step
+    logic [SpanW-1:0] span;
+    logic             short_funnel;
+
+    assign step_active[sub] = 2'(sub) < step_subs;
+    assign short_funnel = lq_head.len[sub] > SsLenW'(funnel_q[sub]);
+    assign span = SpanW'(lq_head.len[sub]) - SpanW'(funnel_q[sub]) + SpanW'(MuxWordW - 1);
+
+    always_comb begin
+      if (!step_active[sub] || step_final) begin
+        step_words[sub] = '0;
+      end else if (step_initial_q) begin
+        step_words[sub] = init_words;
+      end else if (short_funnel) begin
+        step_words[sub] = WordCountW'(span >> 4);
+      end else begin
+        step_words[sub] = '0;
+      end
+    end
+
+    assign step_funnel[sub] = step_initial_q ? init_funnel :
+        funnel_q[sub] - lq_head.len[sub][FunnelW-1:0];
+  end
+
+  assign step_busy = step_words != '0;
+
+  // Once a slice's last lengths are queued, each busy step waits in the hold
+  // register until the next busy step or the final step shows whether it
+  // carries the slice's last word.
+  assign sq_push = step_fire && (step_final || (step_busy && (!step_tail || hold_valid_q)));
+  assign sq_push_entry.last = step_final;
+  assign sq_push_entry.words = step_tail ? hold_words_q : step_words;
+  assign lq_pop = step_fire && !step_initial_q;
+  assign engine_en = step_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_initial_q <= 1'b1;
+      funnel_q       <= '0;
+      hold_valid_q   <= 1'b0;
+      hold_words_q   <= '0;
+    end else if (engine_en) begin
+      step_initial_q <= step_final;
+      if (!step_final) begin
+        funnel_q <= step_funnel;
+      end
+      if (step_final) begin
+        hold_valid_q <= 1'b0;
+      end else if (step_tail && step_busy) begin
+        hold_valid_q <= 1'b1;
+        hold_words_q <= step_words;
+      end
+    end
+  end
+
+  // STEP QUEUE
+  step_t                sq_mem_q      [StepDepth];
+  logic  [StepPtrW-1:0] sq_wr_q;
+  logic  [StepPtrW-1:0] sq_rd_q;
+  logic  [StepPtrW-2:0] sq_rd_next;
+  logic  [StepPtrW-1:0] sq_count;
+  logic  [         1:0] sq_pop;
+  logic                 sq_write_back;
+  logic  [StepPtrW-2:0] sq_back_addr;
+  step_t                sq_back_entry;
+  logic                 sq_en;
+
+  always_ff @(posedge clk) begin
+    if (sq_push) begin
+      sq_mem_q[sq_wr_q[StepPtrW-2:0]] <= sq_push_entry;
+    end
+    if (sq_write_back) begin
+      sq_mem_q[sq_back_addr] <= sq_back_entry;
+    end
+  end
+
+  assign sq_en = sq_push || (sq_pop != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_wr_q <= '0;
+      sq_rd_q <= '0;
+    end else if (sq_en) begin
+      sq_wr_q <= sq_wr_q + StepPtrW'(sq_push);
+      sq_rd_q <= sq_rd_q + StepPtrW'(sq_pop);
+    end
+  end
+
+  assign sq_count   = sq_wr_q - sq_rd_q;
+  assign sq_rd_next = sq_rd_q[StepPtrW-2:0] + (StepPtrW - 1)'(1);
+  assign sq_space   = sq_count != StepPtrW'(StepDepth);
+
+  // OUTPUT PLAN
+  // Each cycle takes the next four requested words from the head step and,
+  // once the head step ends, from the step behind it, but never across the
+  // end of a slice.
+  step_t                                     plan_head;
+  step_t                                     plan_next;
+  logic                                      plan_head_valid;
+  logic                                      plan_next_valid;
+  logic  [         Runs-1:0][WordCountW-1:0] run_words;
+  logic  [         Runs-1:0][   RunSumW-1:0] run_end;
+  logic  [         Runs-1:0][WordCountW-1:0] run_left;
+  logic  [        Lanes-1:0]                 lane_valid;
+  logic  [        Lanes-1:0][      SubW-1:0] lane_sub;
+  logic  [        Lanes-1:0][     LaneW-1:0] lane_rank;
+  logic  [        Lanes-1:0]                 lane_zero;
+  logic  [NumSubstreams-1:0][       LaneW:0] sub_need;
+  logic  [NumSubstreams-1:0]                 sub_ok;
+  logic  [NumSubstreams-1:0]                 sub_last_hit;
+  logic  [NumSubstreams-1:0]                 done_q;
+  logic                                      plan_go;
+  logic                                      plan_head_done;
+  logic                                      plan_next_done;
+  logic                                      plan_slice_end;
+  logic  [          LaneW:0]                 plan_count;
+
+  assign plan_head       = sq_mem_q[sq_rd_q[StepPtrW-2:0]];
+  assign plan_next       = sq_mem_q[sq_rd_next];
+  assign plan_head_valid = sq_count != '0;
+  assign plan_next_valid = (sq_count > StepPtrW'(1)) && !plan_head.last;
+
+  always_comb begin
+    logic [  RunSumW-1:0] run_sum;
+    logic [  RunSumW-1:0] run_start;
+    logic [  RunSumW-1:0] room;
+    logic [RunIndexW-1:0] run;
+
+    run_sum = '0;
+    for (int j = 0; j < Runs; j++) begin
+      if (j < NumSubstreams) begin
+        run_words[j] = plan_head_valid ? plan_head.words[j] : '0;
+      end else begin
+        run_words[j] = plan_next_valid ? plan_next.words[j-NumSubstreams] : '0;
+      end
+      run_start = run_sum;
+      run_sum = run_sum + RunSumW'(run_words[j]);
+      run_end[j] = run_sum;
+      room = (run_start >= RunSumW'(Lanes)) ? '0 : RunSumW'(Lanes) - run_start;
+      run_left[j] = (RunSumW'(run_words[j]) > room) ? run_words[j] - WordCountW'(room) : '0;
+    end
+
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_valid[lane] = run_end[Runs-1] > RunSumW'(lane);
+      run = RunIndexW'(Runs - 1);
+      for (int j = Runs - 1; j >= 0; j--) begin
+        if (run_end[j] > RunSumW'(lane)) begin
+          run = RunIndexW'(j);
+        end
+      end
+      lane_sub[lane] = (run >= RunIndexW'(NumSubstreams)) ?
+          SubW'(run - RunIndexW'(NumSubstreams)) : SubW'(run);
+    end
+
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_rank[lane] = '0;
+      for (int prior = 0; prior < lane; prior++) begin
+        if (lane_sub[prior] == lane_sub[lane]) begin
+          lane_rank[lane] = lane_rank[lane] + LaneW'(1);
+        end
+      end
+    end
+
+    for (int sub = 0; sub < NumSubstreams; sub++) begin
+      sub_need[sub] = '0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (lane_valid[lane] && (lane_sub[lane] == SubW'(sub))) begin
+          sub_need[sub] = sub_need[sub] + (LaneW + 1)'(1);
+        end
+      end
+    end
+  end
+
+  // WORD AVAILABILITY
+  // A substream whose slice-last word is already at its FIFO head can always
+  // serve: words after it in the same slice are zero. Otherwise the plan
+  // waits until enough words are at the head.
+  for (genvar sub = 0; sub < NumSubstreams; sub++) begin : gen_avail
+    assign sub_ok[sub] = done_q[sub] || (WindowW'(sub_need[sub]) <= fifo_avail[sub]) ||
+        (fifo_last_valid[sub] && (fifo_last_offset[sub] < FifoPtrW'(fifo_avail[sub])));
+    assign sub_last_hit[sub] = !done_q[sub] && fifo_last_valid[sub] &&
+        (fifo_last_offset[sub] < FifoPtrW'(sub_need[sub]));
+
+    always_comb begin
+      if (!plan_go || done_q[sub]) begin
+        fifo_pop[sub] = '0;
+      end else if (sub_last_hit[sub]) begin
+        fifo_pop[sub] = (LaneW + 1)'(fifo_last_offset[sub]) + (LaneW + 1)'(1);
+      end else begin
+        fifo_pop[sub] = sub_need[sub];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_zero
+    assign lane_zero[lane] = done_q[lane_sub[lane]] || (fifo_last_valid[lane_sub[lane]] &&
+        (FifoPtrW'(lane_rank[lane]) > fifo_last_offset[lane_sub[lane]]));
+  end
+
+  assign plan_go = plan_head_valid && (sub_ok == '1);
+  assign plan_head_done = run_end[NumSubstreams-1] <= RunSumW'(Lanes);
+  assign plan_next_done = plan_next_valid && (run_end[Runs-1] <= RunSumW'(Lanes));
+  assign plan_slice_end = plan_go && ((plan_head_done && plan_head.last) ||
+                                       (plan_next_done && plan_next.last));
+  assign plan_count = (run_end[Runs-1] > RunSumW'(Lanes)) ?
+      (LaneW + 1)'(Lanes) : (LaneW + 1)'(run_end[Runs-1]);
+
+  // STEP QUEUE UPDATE
+  always_comb begin
+    sq_pop              = '0;
+    sq_write_back       = 1'b0;
+    sq_back_addr        = sq_rd_q[StepPtrW-2:0];
+    sq_back_entry.last  = plan_head.last;
+    sq_back_entry.words = run_left[NumSubstreams-1:0];
+    if (plan_go) begin
+      if (!plan_head_done) begin
+        sq_write_back = 1'b1;
+      end else if (plan_next_valid && !plan_next_done) begin
+        sq_pop              = 2'd1;
+        sq_write_back       = 1'b1;
+        sq_back_addr        = sq_rd_next;
+        sq_back_entry.last  = plan_next.last;
+        sq_back_entry.words = run_left[Runs-1:NumSubstreams];
+      end else begin
+        sq_pop = plan_next_done ? 2'd2 : 2'd1;
+      end
+    end
+  end
+
+  // SLICE-LAST TRACKING
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= '0;
+    end else if (plan_go) begin
+      done_q <= plan_slice_end ? '0 : (done_q | sub_last_hit);
+    end
+  end
+
+  // LANE SELECT STAGE
+  // The plan is registered with the head words it was made for, and the
+  // lanes are picked from them in the next cycle.
+  logic [          LaneW:0]                             sel_count_q;
+  logic                                                 sel_last_q;
+  logic [        Lanes-1:0][    SubW-1:0]               sel_sub_q;
+  logic [        Lanes-1:0][   LaneW-1:0]               sel_rank_q;
+  logic [        Lanes-1:0]                             sel_zero_q;
+  logic [NumSubstreams-1:0][   Lanes-1:0][MuxWordW-1:0] sel_heads_q;
+  logic                                                 sel_en;
+  logic [        Lanes-1:0][MuxWordW-1:0]               sel_words;
+
+  assign sel_en = plan_go || (sel_count_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_count_q <= '0;
+      sel_last_q  <= 1'b0;
+      sel_sub_q   <= '0;
+      sel_rank_q  <= '0;
+      sel_zero_q  <= '0;
+      sel_heads_q <= '0;
+    end else if (sel_en) begin
+      sel_count_q <= plan_go ? plan_count : '0;
+      sel_last_q  <= plan_slice_end;
+      sel_sub_q   <= lane_sub;
+      sel_rank_q  <= lane_rank;
+      sel_zero_q  <= lane_zero;
+      sel_heads_q <= fifo_head;
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_select
+    assign sel_words[lane] = sel_zero_q[lane] ? '0 : sel_heads_q[sel_sub_q[lane]][sel_rank_q[lane]];
+  end
+
+  // OUTPUT REGISTER
+  logic [  LaneW:0]               out_count_q;
+  logic                           out_last_q;
+  logic [Lanes-1:0][MuxWordW-1:0] out_words_q;
+  logic                           out_en;
+
+  assign out_en = (sel_count_q != '0) || (out_count_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_count_q <= '0;
+      out_last_q  <= 1'b0;
+      out_words_q <= '0;
+    end else if (out_en) begin
+      out_count_q <= sel_count_q;
+      out_last_q  <= sel_last_q;
+      out_words_q <= sel_words;
+    end
+  end
+
+  assign smux_rbuf_count      = out_count_q;
+  assign smux_rbuf_slice_last = out_last_q;
+  assign smux_rbuf_words      = out_words_q;
+
+  // UNUSED
+  // The FIFO fill is read by the bound checker only.
+  logic unused_signals;
+  assign unused_signals = ^{cfg_sets, ec_smux_len.tag, fifo_fill};
+
+endmodule
