@@ -1,0 +1,265 @@
+// Assertions on the rate buffer: offer and take, due against present, fill, slot counters and stop.
+module udc_rbuf_chk
+  import udc_pkg::*;
+#(
+    parameter  int RecDepth     = 32,
+    parameter  int WindowBytes  = 40,
+    localparam int RecPtrW      = $clog2(RecDepth) + 1,
+    localparam int WindowCountW = $clog2(WindowBytes + 1),
+    localparam int BytePtrW     = $clog2(RbufBits / 8) + 1,
+    localparam int DueW         = SliceBitsW,
+    localparam int PendW        = SliceBitsW + 1,
+    localparam int SpaceW       = SliceBitsW + 4
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input udc_cfg_sets_t                    cfg_sets,
+    input logic          [             2:0] smux_rbuf_count,
+    input logic                             smux_rbuf_slice_last,
+    input logic          [             3:0] rbuf_pkt_count,
+    input logic          [             3:0] pkt_rbuf_take,
+    input logic                             rbuf_ife_stop,
+    input logic                             rbuf_stat_underflow,
+    // due and space
+    input logic          [        DueW-1:0] due_avail_q,
+    input logic signed   [       PendW-1:0] pending_q,
+    input logic          [WindowCountW-1:0] window_count,
+    input logic          [    BytePtrW-1:0] stored_bytes,
+    input logic                             space_stop,
+    input logic                             rec_stop,
+    input logic signed   [      SpaceW-1:0] space_limit,
+    input logic          [     RecPtrW-1:0] rec_tail,
+    input logic          [     RecPtrW-1:0] rec_due,
+    input logic          [     RecPtrW-1:0] rec_write,
+    input logic          [     RecPtrW-1:0] rec_fetch,
+    // schedule
+    input logic                             group_event,
+    input logic                             slot_first,
+    input logic          [             1:0] idle_count_q,
+    input logic          [ SliceGroupW-1:0] tail_groups_q,
+    input logic                             tail_set,
+    input logic                             head_exists,
+    input logic          [ SliceGroupW-1:0] head_groups,
+    input logic          [ SliceGroupW-1:0] target,
+    input logic          [ SliceGroupW-1:0] done_terms_q,
+    input logic          [      GroupW-1:0] head_line_groups,
+    input logic          [      GroupW-1:0] seq_group,
+    input logic          [  SliceBitsW-1:0] seq_sum,
+    input logic          [  SliceBitsW-1:0] head_line_bits,
+    input logic                             seq_ready_q,
+    input logic                             step_line,
+    // fill
+    input logic          [  SliceBitsW-5:0] slice_words_total,
+    input logic          [  SliceBitsW-4:0] slice_bytes,
+    input logic                             fetch_go,
+    input logic                             slice_done,
+    input logic                             fetch_set,
+    input logic          [             3:0] seg_words,
+    input logic          [             3:0] seg_fill,
+    input logic          [             3:0] seg_next
+);
+
+  localparam int IdleSlotCycles = 3;
+  localparam int SramBytes = RbufBits / 8;
+  localparam int SliceByteW = SliceBitsW - 3;
+
+  // OFFER AND TAKE
+  count_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rbuf_pkt_count <= 4'(OutBytes))
+  else $error("more than a beat offered");
+
+  take_le_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_rbuf_take <= rbuf_pkt_count)
+  else $error("packetizer took more than offered");
+
+  count_le_due_a :
+  assert property (@(posedge clk) disable iff (!rst_n) DueW'(rbuf_pkt_count) <= due_avail_q)
+  else $error("bytes offered before they are due");
+
+  // Due bytes are offered as soon as they are due, so the output timing
+  // never depends on when the words were written.
+  due_offered_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (due_avail_q >= DueW'(OutBytes)) ? (rbuf_pkt_count == 4'(OutBytes)) :
+                                       (DueW'(rbuf_pkt_count) == due_avail_q))
+  else $error("due bytes not in the window");
+
+  // DUE AGAINST PRESENT
+  due_le_present_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q >= 0)
+  else $error("a due byte is not written yet");
+
+  // SRAM AND WINDOW BOUNDS
+  sram_no_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (BytePtrW + 1)'(stored_bytes) <= (BytePtrW + 1)'(SramBytes))
+  else $error("rate buffer SRAM overflow");
+
+  window_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) window_count <= WindowCountW'(WindowBytes))
+  else $error("byte window overflow");
+
+  // SLICE RECORDS
+  rec_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (RecPtrW'(rec_tail - rec_due) <= RecPtrW'(RecDepth)) &&
+      (RecPtrW'(rec_tail - rec_fetch) <= RecPtrW'(RecDepth)) &&
+      (RecPtrW'(rec_tail - rec_write) <= RecPtrW'(rec_tail - rec_fetch)))
+  else $error("slice records out of order");
+
+  rec_no_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_event && slot_first |->
+      (RecPtrW'(rec_tail - rec_due) < RecPtrW'(RecDepth)) &&
+      (RecPtrW'(rec_tail - rec_fetch) < RecPtrW'(RecDepth)))
+  else $error("slice record queue overflow");
+
+  write_has_record_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smux_rbuf_count != '0 |-> rec_write != rec_tail)
+  else $error("words of a slice that has no slot yet");
+
+  // SLOT COUNTERS
+  idle_count_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_count_q < 2'(IdleSlotCycles))
+  else $error("idle cycle count out of range");
+
+  tail_groups_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_groups_q <= cfg_sets[tail_set].slice_groups)
+  else $error("more slots than groups in the newest slice");
+
+  group_continues_slice_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_event && !slot_first |-> (rec_tail != rec_due) || (rec_tail != rec_fetch))
+  else $error("group slot without an open slice");
+
+  target_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) head_exists |-> target <= head_groups)
+  else $error("due target beyond the slice");
+
+  done_terms_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) head_exists |-> done_terms_q <= head_groups)
+  else $error("due terms beyond the slice");
+
+  line_group_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_exists && seq_ready_q |-> seq_group < head_line_groups)
+  else $error("rate sequence group out of the line");
+
+  // The rate of a whole line adds up to one chunk.
+  line_sum_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_line && (seq_group == head_line_groups - GroupW'(1)) |-> seq_sum == head_line_bits)
+  else $error("rate sequence of a line does not add up to its chunk");
+
+  // FILL
+  words_fit_slice_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smux_rbuf_count != '0 && smux_rbuf_slice_last |->
+      (SliceBitsW'(slice_words_total) << 1) <= SliceBitsW'(slice_bytes))
+  else $error("slice words exceed the slice size");
+
+  // The fetch side counts the bytes of each slice, words and fill, and the
+  // count must end exactly at the slice size.
+  logic [SliceByteW-1:0] fetched_q;
+  logic [SliceByteW-1:0] fetched_now;
+
+  assign fetched_now = fetched_q + SliceByteW'(seg_words) + SliceByteW'(seg_fill);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetched_q <= '0;
+    end else if (fetch_go) begin
+      fetched_q <= slice_done ? SliceByteW'(seg_next) : fetched_now;
+    end
+  end
+
+  fill_to_size_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_go && slice_done |-> fetched_now == SliceByteW'(cfg_sets[fetch_set].slice_bits >> 3))
+  else $error("slice stream does not end at its size");
+
+  fetch_within_size_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_go && !slice_done |-> fetched_now < SliceByteW'(cfg_sets[fetch_set].slice_bits >> 3))
+  else $error("slice stream runs past its size");
+
+  // STOP
+  // The stop rule only trips while the due bytes not taken exceed the lag
+  // budget, so a link that keeps up never stops the input.
+  stop_not_ample_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      space_stop |-> (signed'(SpaceW'(due_avail_q)) <<< 3) > space_limit)
+  else $error("input stopped while the link is within its lag budget");
+
+  underflow_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rbuf_stat_underflow |=> !rbuf_stat_underflow)
+  else $error("underflow is not a pulse");
+
+  underflow_with_stop_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rbuf_stat_underflow |-> rbuf_ife_stop)
+  else $error("underflow without a stop");
+
+  // COVERAGE
+  idle_slot_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      idle_count_q == 2'(IdleSlotCycles - 1) && !group_event);
+
+  line_jump_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step_line && (seq_group < head_line_groups - GroupW'(1)));
+
+  stop_c :
+  cover property (@(posedge clk) disable iff (!rst_n) rbuf_ife_stop);
+
+  record_stop_c :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_stop);
+
+endmodule
+
+bind udc_rbuf udc_rbuf_chk u_rbuf_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .cfg_sets            (cfg_sets),
+    .smux_rbuf_count     (smux_rbuf_count),
+    .smux_rbuf_slice_last(smux_rbuf_slice_last),
+    .rbuf_pkt_count      (rbuf_pkt_count),
+    .pkt_rbuf_take       (pkt_rbuf_take),
+    .rbuf_ife_stop       (rbuf_ife_stop),
+    .rbuf_stat_underflow (rbuf_stat_underflow),
+    .due_avail_q         (due_avail_q),
+    .pending_q           (pending_q),
+    .window_count        (window_count),
+    .stored_bytes        (stored_bytes),
+    .space_stop          (space_stop),
+    .rec_stop            (rec_stop),
+    .space_limit         (space_limit),
+    .rec_tail            (rec_tail),
+    .rec_due             (rec_due),
+    .rec_write           (rec_write),
+    .rec_fetch           (rec_fetch),
+    .group_event         (u_sched.group_event),
+    .slot_first          (u_sched.slot.slice_first),
+    .idle_count_q        (u_sched.idle_count_q),
+    .tail_groups_q       (u_sched.tail_groups_q),
+    .tail_set            (u_sched.rec_set_q[u_sched.tail_index-1'b1]),
+    .head_exists         (u_sched.head_exists),
+    .head_groups         (u_sched.head_groups),
+    .target              (u_sched.target),
+    .done_terms_q        (u_sched.done_terms_q),
+    .head_line_groups    (u_sched.head_line_groups),
+    .seq_group           (u_sched.seq_group),
+    .seq_sum             (u_sched.seq_sum),
+    .head_line_bits      (u_sched.head_line_bits),
+    .seq_ready_q         (u_sched.active_ready_q),
+    .step_line           (u_sched.step_line),
+    .slice_words_total   (u_store.slice_words_total),
+    .slice_bytes         (u_store.slice_bytes),
+    .fetch_go            (u_store.fetch_go),
+    .slice_done          (u_store.slice_done),
+    .fetch_set           (u_sched.rec_set_q[u_store.cur_index]),
+    .seg_words           (u_store.seg_words),
+    .seg_fill            (u_store.seg_fill),
+    .seg_next            (u_store.seg_next)
+);

@@ -1,0 +1,352 @@
+// Drain schedule of the rate buffer: slots, slice records and the due bits of the oldest slice.
+module udc_rbuf_sched
+  import udc_pkg::*;
+#(
+    parameter  int RecDepth = 32,
+    localparam int RecPtrW  = $clog2(RecDepth) + 1
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  udc_cfg_sets_t               cfg_sets,
+    input  logic                        pred_rbuf_slot_valid,
+    input  udc_gtag_t                   pred_rbuf_slot_tag,
+    input  logic          [RecPtrW-2:0] lookup_rec,
+    output logic                        lookup_set_id,
+    output logic          [RecPtrW-1:0] rec_tail,
+    output logic          [RecPtrW-1:0] rec_due,
+    output logic          [ ChunkW-1:0] due_inc
+);
+
+  localparam int SlotCountW = 16;  // wraps far beyond any slice's drain
+  localparam int RecIndexW = RecPtrW - 1;
+  localparam int IdleSlotCycles = 3;
+  localparam int IdleCountW = 2;
+  localparam int FillW = SliceBitsW - 3;
+
+  // SLOT DELAY
+  typedef struct packed {
+    logic valid;
+    logic set_id;
+    logic slice_first;
+    logic slice_last;
+  } slot_t;
+
+  slot_t                     delay_q     [RbufSlotDelay];
+  slot_t                     slot_in;
+  slot_t                     slot;
+  logic  [RbufSlotDelay-1:0] delay_valid;
+  logic                      delay_en;
+
+  assign slot_in.valid       = pred_rbuf_slot_valid;
+  assign slot_in.set_id      = pred_rbuf_slot_tag.set_id;
+  assign slot_in.slice_first = pred_rbuf_slot_tag.slice_first;
+  assign slot_in.slice_last  = pred_rbuf_slot_tag.slice_last;
+
+  for (genvar stage = 0; stage < RbufSlotDelay; stage++) begin : gen_delay_valid
+    assign delay_valid[stage] = delay_q[stage].valid;
+  end
+
+  assign delay_en = pred_rbuf_slot_valid || (delay_valid != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < RbufSlotDelay; stage++) begin
+        delay_q[stage] <= '0;
+      end
+    end else if (delay_en) begin
+      delay_q[0] <= slot_in;
+      for (int stage = 1; stage < RbufSlotDelay; stage++) begin
+        delay_q[stage] <= delay_q[stage-1];
+      end
+    end
+  end
+
+  assign slot = delay_q[RbufSlotDelay-1];
+
+  // SLICE RECORDS
+  // One record per slice from its first slot until the due side and the
+  // fetch side have both passed it.
+  logic                   rec_set_q                                          [RecDepth];
+  logic [   RecDepth-1:0] rec_finished_q;
+  logic [ SlotCountW-1:0] rec_last_slot_q                                    [RecDepth];
+  logic [    RecPtrW-1:0] tail_q;
+  logic [SliceGroupW-1:0] tail_groups_q;  // slots of the newest slice so far
+  logic [  RecIndexW-1:0] tail_index;
+  logic [  RecIndexW-1:0] open_index;
+
+  // SLOT COUNT
+  // Every group of the column and every idle slot advance the slot count, and
+  // a finished slice counts its slots after its last group from it.
+  logic [ SlotCountW-1:0] slot_count_q;
+  logic [ SlotCountW-1:0] slot_count_next;
+  logic [ IdleCountW-1:0] idle_count_q;
+  logic                   group_event;
+  logic                   idle_event;
+  logic                   slot_event;
+  logic                   owing;
+  logic                   slot_en;
+
+  assign group_event = slot.valid;
+  assign idle_event = !group_event && owing && (idle_count_q == IdleCountW'(IdleSlotCycles - 1));
+  assign slot_event = group_event || idle_event;
+  assign slot_count_next = slot_count_q + SlotCountW'(slot_event);
+  assign slot_en = group_event || owing || (idle_count_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_count_q <= '0;
+      idle_count_q <= '0;
+    end else if (slot_en) begin
+      slot_count_q <= slot_count_next;
+      if (group_event || idle_event || !owing) begin
+        idle_count_q <= '0;
+      end else begin
+        idle_count_q <= idle_count_q + IdleCountW'(1);
+      end
+    end
+  end
+
+  assign tail_index = tail_q[RecIndexW-1:0];
+  assign open_index = tail_index - RecIndexW'(!slot.slice_first);
+
+  always_ff @(posedge clk) begin
+    if (group_event) begin
+      if (slot.slice_first) begin
+        rec_set_q[tail_index] <= slot.set_id;
+      end
+      if (slot.slice_last) begin
+        rec_last_slot_q[open_index] <= slot_count_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_finished_q <= '0;
+      tail_q         <= '0;
+      tail_groups_q  <= '0;
+    end else if (group_event) begin
+      rec_finished_q[open_index] <= slot.slice_last;
+      if (slot.slice_first) begin
+        tail_q        <= tail_q + RecPtrW'(1);
+        tail_groups_q <= SliceGroupW'(1);
+      end else begin
+        tail_groups_q <= tail_groups_q + SliceGroupW'(1);
+      end
+    end
+  end
+
+  assign rec_tail      = tail_q;
+  assign lookup_set_id = rec_set_q[lookup_rec];
+
+  // DUE TARGET
+  // The number of rate terms R(0) .. R(n) due for a slice from its slot
+  // count, for the oldest slice that is not fully due and for the one after
+  // it, which takes over in the cycle the oldest one ends.
+  function automatic logic [SliceGroupW-1:0] due_target(
+      input logic finished, input logic [SlotCountW-1:0] since_last,
+      input logic [SliceGroupW-1:0] groups, input logic [DelayW-1:0] drain_delay,
+      input logic [SliceGroupW-1:0] open_groups);
+    logic [SliceGroupW-1:0] target;
+    if (finished) begin
+      if (since_last >= SlotCountW'(drain_delay)) begin
+        target = groups;
+      end else begin
+        target = groups - SliceGroupW'(drain_delay) + SliceGroupW'(since_last);
+      end
+    end else if (open_groups > SliceGroupW'(drain_delay)) begin
+      target = open_groups - SliceGroupW'(drain_delay);
+    end else begin
+      target = '0;
+    end
+    return target;
+  endfunction
+
+  logic [    RecPtrW-1:0] due_q;
+  logic [  RecIndexW-1:0] head_index;
+  logic [  RecIndexW-1:0] next_index;
+  logic                   head_exists;
+  logic                   next_exists;
+  logic                   head_set;
+  logic                   next_set;
+  logic                   head_finished;
+  logic [SliceGroupW-1:0] head_groups;
+  logic [     DelayW-1:0] head_drain_delay;
+  logic [     GroupW-1:0] head_line_groups;
+  logic [ SliceBitsW-1:0] head_line_bits;
+  logic [SliceGroupW-1:0] target;
+  logic [SliceGroupW-1:0] next_target;
+  logic [SliceGroupW-1:0] target_q;
+
+  assign head_index = due_q[RecIndexW-1:0];
+  assign next_index = head_index + RecIndexW'(1);
+  assign head_exists = due_q != tail_q;
+  assign next_exists = head_exists && ((due_q + RecPtrW'(1)) != tail_q);
+  assign head_set = rec_set_q[head_index];
+  assign next_set = rec_set_q[next_index];
+  assign head_finished = rec_finished_q[head_index];
+  assign head_groups = cfg_sets[head_set].slice_groups;
+  assign head_drain_delay = cfg_sets[head_set].drain_delay;
+  assign head_line_groups = cfg_sets[head_set].groups;
+  assign head_line_bits = SliceBitsW'({cfg_sets[head_set].chunk_size, 3'b000});
+  assign owing = head_exists && head_finished;
+
+  assign target = !head_exists ? '0 : due_target(
+      head_finished,
+      slot_count_q - rec_last_slot_q[head_index],
+      head_groups,
+      head_drain_delay,
+      tail_groups_q
+  );
+  assign next_target = !next_exists ? '0 : due_target(
+      rec_finished_q[next_index],
+      slot_count_q - rec_last_slot_q[next_index],
+      cfg_sets[next_set].slice_groups,
+      cfg_sets[next_set].drain_delay,
+      tail_groups_q
+  );
+
+  // RATE SEQUENCERS
+  // One sequencer serves the oldest slice and the spare one is restarted for
+  // the next slice ahead of time, so the hand-over costs no cycle. Each
+  // sequencer restarts at every line start, so a whole line can be added in
+  // one step when a slice catches up on slots it got while it waited.
+  localparam int Seqs = 2;
+
+  logic                                   seq_sel_q;  // sequencer of the oldest slice
+  logic                                   active_ready_q;
+  logic                                   spare_ready_q;
+  logic                                   active_restart;
+  logic                                   spare_restart;
+  logic [       Seqs-1:0]                 seq_restart;
+  logic [       Seqs-1:0]                 seq_advance;
+  logic [       Seqs-1:0]                 seq_cfg_set;
+  logic [       Seqs-1:0][    GroupW-1:0] seq_groups;
+  logic [       Seqs-1:0][    RateQW-1:0] seq_rates;
+  logic [       Seqs-1:0][SliceBitsW-1:0] seq_sums;
+  logic [     GroupW-1:0]                 seq_group;
+  logic [ SliceBitsW-1:0]                 seq_sum;
+  logic [     RateQW-1:0]                 seq_rate;
+
+  // DUE BITS
+  // The term count at the end of the current line and a last-line flag are
+  // kept in flops, so each step is decided by two compares.
+  logic [SliceGroupW-1:0]                 done_terms_q;
+  logic [SliceGroupW-1:0]                 line_end_q;
+  logic                                   last_line_q;
+  logic [      FillW-1:0]                 line_base_q;  // bytes before the current line
+  logic [      FillW-1:0]                 next_base;
+  logic [ SliceBitsW-1:0]                 due_bits_q;
+  logic [     ChunkW-1:0]                 due_inc_q;
+  logic [     ChunkW-1:0]                 due_inc_next;
+  logic [     RateQW+2:0]                 byte_carry;
+  logic                                   head_init;
+  logic                                   step_ok;
+  logic                                   step_line;
+  logic                                   step_one;
+  logic                                   head_pop;
+  logic                                   due_en;
+
+  assign seq_group  = seq_groups[seq_sel_q];
+  assign seq_sum    = seq_sums[seq_sel_q];
+  assign seq_rate   = seq_rates[seq_sel_q];
+  assign head_init  = head_exists && !active_ready_q;
+  assign step_ok    = active_ready_q && head_exists && (done_terms_q < target_q);
+  assign step_line  = step_ok && (target_q >= line_end_q);
+  assign step_one   = step_ok && !step_line;
+  assign head_pop   = step_line && last_line_q;
+  assign next_base  = line_base_q + FillW'(cfg_sets[head_set].chunk_size);
+  assign byte_carry = (RateQW + 3)'(due_bits_q[2:0]) + (RateQW + 3)'(seq_rate);
+
+  assign active_restart = head_init || step_line;
+  assign spare_restart  = next_exists && !spare_ready_q;
+
+  for (genvar seq = 0; seq < Seqs; seq++) begin : gen_seq
+    assign seq_restart[seq] = (seq_sel_q == 1'(seq)) ? active_restart : spare_restart;
+    assign seq_advance[seq] = (seq_sel_q == 1'(seq)) && step_one;
+    assign seq_cfg_set[seq] = (seq_sel_q == 1'(seq)) ? head_set : next_set;
+
+    udc_rate_seq u_rate_seq (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .restart (seq_restart[seq]),
+        .advance (seq_advance[seq]),
+        .rate_q  (cfg_sets[seq_cfg_set[seq]].rate_q),
+        .rate_r  (cfg_sets[seq_cfg_set[seq]].rate_r),
+        .groups  (cfg_sets[seq_cfg_set[seq]].groups),
+        .group   (seq_groups[seq]),
+        .rate    (seq_rates[seq]),
+        .rate_sum(seq_sums[seq])
+    );
+  end
+
+  // bytes newly due: a group adds its rate, a line step fills up to the next line start
+  always_comb begin
+    if (step_line) begin
+      due_inc_next = ChunkW'(next_base - FillW'(due_bits_q >> 3));
+    end else if (step_one) begin
+      due_inc_next = ChunkW'(byte_carry >> 3);
+    end else begin
+      due_inc_next = '0;
+    end
+  end
+
+  assign due_en = head_exists || (due_inc_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_q          <= '0;
+      seq_sel_q      <= 1'b0;
+      active_ready_q <= 1'b0;
+      spare_ready_q  <= 1'b0;
+      target_q       <= '0;
+      done_terms_q   <= '0;
+      line_end_q     <= '0;
+      last_line_q    <= 1'b0;
+      line_base_q    <= '0;
+      due_bits_q     <= '0;
+      due_inc_q      <= '0;
+    end else if (due_en) begin
+      due_inc_q <= due_inc_next;
+      if (head_pop) begin
+        due_q <= due_q + RecPtrW'(1);
+        seq_sel_q <= !seq_sel_q;
+        active_ready_q <= spare_ready_q || spare_restart;
+        spare_ready_q <= 1'b0;
+        target_q <= next_target;
+        done_terms_q <= '0;
+        line_end_q <= SliceGroupW'(cfg_sets[next_set].groups);
+        last_line_q <= SliceGroupW'(cfg_sets[next_set].groups) == cfg_sets[next_set].slice_groups;
+        line_base_q <= '0;
+        due_bits_q <= '0;
+      end else begin
+        active_ready_q <= head_exists;
+        spare_ready_q  <= next_exists;
+        target_q       <= target;
+        if (head_init) begin
+          line_end_q  <= SliceGroupW'(head_line_groups);
+          last_line_q <= SliceGroupW'(head_line_groups) == head_groups;
+        end
+        if (step_line) begin
+          done_terms_q <= line_end_q;
+          line_end_q   <= line_end_q + SliceGroupW'(head_line_groups);
+          last_line_q  <= (line_end_q + SliceGroupW'(head_line_groups)) == head_groups;
+          line_base_q  <= next_base;
+          due_bits_q   <= {next_base, 3'b000};
+        end else if (step_one) begin
+          done_terms_q <= done_terms_q + SliceGroupW'(1);
+          due_bits_q   <= due_bits_q + SliceBitsW'(seq_rate);
+        end
+      end
+    end
+  end
+
+  assign rec_due = due_q;
+  assign due_inc = due_inc_q;
+
+  // UNUSED
+  // The line sums and the line bits are read by the bound checker only.
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_sets, pred_rbuf_slot_tag, seq_group, seq_sum, head_line_bits};
+
+endmodule

@@ -1,0 +1,397 @@
+// Rate buffer storage: word rows in SRAM, the slice fill and the byte window of the packetizer.
+module udc_rbuf_store
+  import udc_pkg::*;
+#(
+    parameter  int RecDepth     = 32,
+    parameter  int WindowBytes  = 40,
+    localparam int RecPtrW      = $clog2(RecDepth) + 1,
+    localparam int WindowCountW = $clog2(WindowBytes + 1),
+    localparam int BytePtrW     = $clog2(RbufBits / 8) + 1,
+    localparam int FillW        = SliceBitsW - 3
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  udc_cfg_sets_t                                  cfg_sets,
+    input  logic          [             2:0]               smux_rbuf_count,
+    input  logic          [             3:0][MuxWordW-1:0] smux_rbuf_words,
+    input  logic                                           smux_rbuf_slice_last,
+    input  logic          [     RecPtrW-1:0]               rec_tail,
+    input  logic                                           write_set_id,
+    output logic          [     RecPtrW-1:0]               rec_write,
+    output logic          [     RecPtrW-1:0]               rec_fetch,
+    input  logic          [             3:0]               pkt_rbuf_take,
+    output logic          [    OutDataW-1:0]               rbuf_pkt_data,
+    output logic          [WindowCountW-1:0]               window_count,
+    output logic          [       FillW-1:0]               write_inc,
+    output logic          [    BytePtrW-1:0]               stored_bytes
+);
+
+  localparam int RecIndexW = RecPtrW - 1;
+  localparam int RowWords = 4;
+  localparam int RowBytes = OutBytes;
+  localparam int RowW = 8 * RowBytes;
+  localparam int WordW = $clog2(RowWords);
+  localparam int ByteW = $clog2(RowBytes);
+  localparam int Banks = 2;  // even and odd rows
+  localparam int BankRows = RbufBits / RowW / Banks;
+  localparam int BankAddrW = $clog2(BankRows);
+  localparam int RowAddrW = BankAddrW + 1;
+  localparam int WordPtrW = BytePtrW - 1;
+  localparam int SliceWordW = SliceBitsW - 4;
+  localparam int SegW = ByteW + 1;  // 0 to 8 bytes
+  localparam int PairBytes = 2 * RowBytes;
+  localparam int PairW = $clog2(PairBytes);
+
+  typedef logic [RowWords-1:0][MuxWordW-1:0] row_words_t;
+
+  // Stream bytes of a row in address order; the earliest byte of a word is its high byte.
+  function automatic logic [RowW-1:0] row_bytes(input row_words_t words);
+    logic [RowW-1:0] bytes;
+    for (int word = 0; word < RowWords; word++) begin
+      bytes[16*word+:16] = {words[word][7:0], words[word][15:8]};
+    end
+    return bytes;
+  endfunction
+
+  // SLICE RECORDS, WRITE SIDE
+  logic [BytePtrW-1:0] rec_end_q[RecDepth];  // SRAM byte position after the slice's words
+  logic [FillW-1:0] rec_fill_q[RecDepth];  // zero bytes up to the slice size
+  logic [RecDepth-1:0] rec_done_q;  // every word of the slice is written
+
+  // ROW ASSEMBLY
+  // Each cycle writes the open row with the words it already holds, so a
+  // word can be read back in the next cycle. Words that spill into the next
+  // row go to the other bank in the same cycle.
+  logic [WordPtrW-1:0] wr_word_q;
+  row_words_t row_q;
+  logic [SliceWordW-1:0] slice_words_q;
+  logic [RecPtrW-1:0] write_rec_q;
+  logic [WordW-1:0] word_offset;
+  logic [WordW+1:0] word_span;
+  logic [RowAddrW-1:0] write_row;
+  logic [BankAddrW-1:0] spill_addr;
+  row_words_t merged;
+  row_words_t spill;
+  logic row_full;
+  logic row_spill;
+  logic write_any;
+  logic [SliceWordW-1:0] slice_words_total;
+  logic [FillW-1:0] slice_bytes;
+  logic [FillW-1:0] slice_fill;
+  logic [BytePtrW-1:0] write_end;
+  logic [Banks-1:0] bank_we;
+  logic [Banks-1:0][BankAddrW-1:0] bank_waddr;
+  logic [Banks-1:0][RowW-1:0] bank_wdata;
+  logic [Banks-1:0] bank_re;
+  logic [Banks-1:0][BankAddrW-1:0] bank_raddr;
+  logic [Banks-1:0][RowW-1:0] bank_rdata;
+
+  assign word_offset = wr_word_q[WordW-1:0];
+  assign word_span   = (WordW + 2)'(word_offset) + (WordW + 2)'(smux_rbuf_count);
+  assign row_full    = word_span >= (WordW + 2)'(RowWords);
+  assign row_spill   = word_span > (WordW + 2)'(RowWords);
+  assign write_any   = smux_rbuf_count != '0;
+  assign write_row   = wr_word_q[WordPtrW-2:WordW];
+  assign spill_addr  = BankAddrW'((write_row + RowAddrW'(1)) >> 1);
+
+  always_comb begin
+    for (int word = 0; word < RowWords; word++) begin
+      logic [WordW-1:0] lane;
+      logic [WordW-1:0] spill_lane;
+
+      lane = WordW'(word) - word_offset;
+      spill_lane = WordW'(word + RowWords) - word_offset;
+      if ((WordW'(word) >= word_offset) && ((WordW + 1)'(lane) < smux_rbuf_count)) begin
+        merged[word] = smux_rbuf_words[lane];
+      end else begin
+        merged[word] = row_q[word];
+      end
+      spill[word] = smux_rbuf_words[spill_lane];
+    end
+  end
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank_write
+    always_comb begin
+      if (write_row[0] == 1'(bank)) begin
+        bank_we[bank]    = write_any;
+        bank_waddr[bank] = write_row[RowAddrW-1:1];
+        bank_wdata[bank] = row_bytes(merged);
+      end else begin
+        bank_we[bank]    = write_any && row_spill;
+        bank_waddr[bank] = spill_addr;
+        bank_wdata[bank] = row_bytes(spill);
+      end
+    end
+  end
+
+  assign slice_words_total = slice_words_q + SliceWordW'(smux_rbuf_count);
+  assign slice_bytes = FillW'(cfg_sets[write_set_id].slice_bits >> 3);
+  assign slice_fill = slice_bytes - FillW'({slice_words_total, 1'b0});
+  assign write_end = {wr_word_q + WordPtrW'(smux_rbuf_count), 1'b0};
+  assign write_inc = FillW'({smux_rbuf_count, 1'b0}) + (smux_rbuf_slice_last ? slice_fill : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_word_q     <= '0;
+      row_q         <= '0;
+      slice_words_q <= '0;
+      write_rec_q   <= '0;
+    end else if (write_any) begin
+      wr_word_q <= wr_word_q + WordPtrW'(smux_rbuf_count);
+      row_q     <= row_full ? spill : merged;
+      if (smux_rbuf_slice_last) begin
+        slice_words_q <= '0;
+        write_rec_q   <= write_rec_q + RecPtrW'(1);
+      end else begin
+        slice_words_q <= slice_words_total;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_any && smux_rbuf_slice_last) begin
+      rec_end_q[write_rec_q[RecIndexW-1:0]]  <= write_end;
+      rec_fill_q[write_rec_q[RecIndexW-1:0]] <= slice_fill;
+    end
+  end
+
+  assign rec_write = write_rec_q;
+
+  // SRAM
+  for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
+    udc_ram_1r1w #(
+        .Depth(BankRows),
+        .Width(RowW)
+    ) u_ram (
+        .clk  (clk),
+        .re   (bank_re[bank]),
+        .raddr(bank_raddr[bank]),
+        .rdata(bank_rdata[bank]),
+        .we   (bank_we[bank]),
+        .waddr(bank_waddr[bank]),
+        .wdata(bank_wdata[bank])
+    );
+  end
+
+  // FETCH
+  // Each fetch makes up to 8 stream bytes from two adjacent rows: the rest of
+  // a slice's words, its zero fill and the first words of the next slice.
+  logic [     RecPtrW-1:0]      fetch_rec_q;
+  logic [    BytePtrW-1:0]      fetch_pos_q;
+  logic                         fetch_fill_q;
+  logic [       FillW-1:0]      fill_left_q;
+  logic [    BytePtrW-1:0]      present;
+  logic [   RecIndexW-1:0]      cur_index;
+  logic [   RecIndexW-1:0]      next_index;
+  logic                         cur_exists;
+  logic                         next_exists;
+  logic [    BytePtrW-1:0]      cur_left;
+  logic [    BytePtrW-1:0]      next_pos;
+  logic [    BytePtrW-1:0]      next_left;
+  logic [       FillW-1:0]      fill_rem;
+  logic [        SegW-1:0]      seg_words;
+  logic [        SegW-1:0]      seg_fill;
+  logic [        SegW-1:0]      seg_next;
+  logic [        SegW-1:0]      room_after_words;
+  logic [        SegW-1:0]      room_after_fill;
+  logic [        SegW-1:0]      fetch_total;
+  logic                         reach_end;
+  logic                         slice_done;
+  logic [WindowCountW-1:0]      credit;
+  logic                         credit_ok;
+  logic                         fetch_go;
+  logic                         fetch_read;
+  logic [    RowAddrW-1:0]      fetch_row;
+  logic                         f1_valid_q;
+  logic [       ByteW-1:0]      f1_offset_q;
+  logic                         f1_swap_q;
+  logic [        SegW-1:0]      f1_words_q;
+  logic [        SegW-1:0]      f1_fill_q;
+  logic [        SegW-1:0]      f1_next_q;
+  logic [        SegW-1:0]      f1_total;
+  logic                         f2_valid_q;
+  logic [        SegW-1:0]      f2_count_q;
+  logic [    RowBytes-1:0][7:0] f2_vec_q;
+  logic [   PairBytes-1:0][7:0] pair;
+  logic [    RowBytes-1:0][7:0] fetch_vec;
+
+  assign present     = {wr_word_q, 1'b0};
+  assign cur_index   = fetch_rec_q[RecIndexW-1:0];
+  assign next_index  = cur_index + RecIndexW'(1);
+  assign cur_exists  = fetch_rec_q != rec_tail;
+  assign next_exists = (fetch_rec_q + RecPtrW'(1)) != rec_tail;
+
+  always_comb begin
+    if (fetch_fill_q) begin
+      cur_left = '0;
+    end else if (rec_done_q[cur_index]) begin
+      cur_left = rec_end_q[cur_index] - fetch_pos_q;
+    end else begin
+      cur_left = present - fetch_pos_q;
+    end
+  end
+
+  assign seg_words = (cur_left > BytePtrW'(RowBytes)) ? SegW'(RowBytes) : SegW'(cur_left);
+  assign reach_end = fetch_fill_q || (rec_done_q[cur_index] && (cur_left <= BytePtrW'(RowBytes)));
+  assign fill_rem = fetch_fill_q ? fill_left_q : rec_fill_q[cur_index];
+  assign room_after_words = SegW'(RowBytes) - seg_words;
+  assign seg_fill = !reach_end ? '0 :
+      (fill_rem > FillW'(room_after_words)) ? room_after_words : SegW'(fill_rem);
+  assign slice_done = reach_end && (fill_rem <= FillW'(room_after_words));
+  assign room_after_fill = room_after_words - seg_fill;
+  assign next_pos = fetch_pos_q + BytePtrW'(seg_words);
+
+  always_comb begin
+    if (rec_done_q[next_index]) begin
+      next_left = rec_end_q[next_index] - next_pos;
+    end else begin
+      next_left = present - next_pos;
+    end
+  end
+
+  assign seg_next = (!slice_done || !next_exists) ? '0 :
+      (next_left > BytePtrW'(room_after_fill)) ? room_after_fill : SegW'(next_left);
+  assign fetch_total = seg_words + seg_fill + seg_next;
+
+  assign credit = window_count + WindowCountW'(f1_total) + WindowCountW'(f2_count_q);
+  assign credit_ok = credit <= WindowCountW'(WindowBytes - RowBytes);
+  assign fetch_go = cur_exists && credit_ok && ((fetch_total != '0) || slice_done);
+  assign fetch_read = fetch_go && ((seg_words != '0) || (seg_next != '0));
+  assign fetch_row = fetch_pos_q[BytePtrW-2:ByteW];
+
+  // Row r and row r + 1 always sit in different banks.
+  assign bank_re = {Banks{fetch_read}};
+  assign bank_raddr[1] = fetch_row[RowAddrW-1:1];
+  assign bank_raddr[0] = fetch_row[RowAddrW-1:1] + BankAddrW'(fetch_row[0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_rec_q  <= '0;
+      fetch_pos_q  <= '0;
+      fetch_fill_q <= 1'b0;
+      fill_left_q  <= '0;
+    end else if (fetch_go) begin
+      fetch_pos_q <= next_pos + BytePtrW'(seg_next);
+      if (slice_done) begin
+        fetch_rec_q  <= fetch_rec_q + RecPtrW'(1);
+        fetch_fill_q <= 1'b0;
+      end else if (reach_end) begin
+        fetch_fill_q <= 1'b1;
+        fill_left_q  <= fill_rem - FillW'(seg_fill);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_done_q <= '0;
+    end else if ((fetch_go && slice_done) || (write_any && smux_rbuf_slice_last)) begin
+      if (fetch_go && slice_done) begin
+        rec_done_q[cur_index] <= 1'b0;
+      end
+      if (write_any && smux_rbuf_slice_last) begin
+        rec_done_q[write_rec_q[RecIndexW-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  assign rec_fetch    = fetch_rec_q;
+  assign stored_bytes = present - fetch_pos_q;
+
+  // FETCH DATA
+  // The fetched rows arrive in the next cycle and the bytes are lined up one
+  // cycle later, ahead of the window.
+  assign f1_total = f1_valid_q ? (f1_words_q + f1_fill_q + f1_next_q) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f1_valid_q  <= 1'b0;
+      f1_offset_q <= '0;
+      f1_swap_q   <= 1'b0;
+      f1_words_q  <= '0;
+      f1_fill_q   <= '0;
+      f1_next_q   <= '0;
+    end else if (fetch_go || f1_valid_q) begin
+      f1_valid_q  <= fetch_go && (fetch_total != '0);
+      f1_offset_q <= fetch_pos_q[ByteW-1:0];
+      f1_swap_q   <= fetch_row[0];
+      f1_words_q  <= seg_words;
+      f1_fill_q   <= seg_fill;
+      f1_next_q   <= seg_next;
+    end
+  end
+
+  assign pair = f1_swap_q ? {bank_rdata[0], bank_rdata[1]} : {bank_rdata[1], bank_rdata[0]};
+
+  always_comb begin
+    for (int index = 0; index < RowBytes; index++) begin
+      logic [PairW-1:0] near;
+      logic [PairW-1:0] far;
+
+      near = PairW'(f1_offset_q) + PairW'(index);
+      far  = near - PairW'(f1_fill_q);
+      if (SegW'(index) < f1_words_q) begin
+        fetch_vec[index] = pair[near];
+      end else if (SegW'(index) < f1_words_q + f1_fill_q) begin
+        fetch_vec[index] = '0;
+      end else begin
+        fetch_vec[index] = pair[far];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f2_valid_q <= 1'b0;
+      f2_count_q <= '0;
+      f2_vec_q   <= '0;
+    end else if (f1_valid_q || f2_valid_q) begin
+      f2_valid_q <= f1_valid_q;
+      f2_count_q <= f1_total;
+      f2_vec_q   <= fetch_vec;
+    end
+  end
+
+  // BYTE WINDOW
+  // The window shifts out the bytes the packetizer takes and appends the
+  // fetched bytes behind the ones that stay.
+  logic [ WindowBytes-1:0][7:0] window_q;
+  logic [WindowCountW-1:0]      window_count_q;
+  logic [WindowCountW-1:0]      window_keep;
+  logic [ WindowBytes-1:0][7:0] window_next;
+  logic                         window_en;
+
+  assign window_keep = window_count_q - WindowCountW'(pkt_rbuf_take);
+  assign window_en   = (pkt_rbuf_take != '0) || f2_valid_q;
+
+  always_comb begin
+    for (int index = 0; index < WindowBytes; index++) begin
+      logic [WindowCountW-1:0] source;
+      logic [WindowCountW-1:0] append;
+
+      source = WindowCountW'(index) + WindowCountW'(pkt_rbuf_take);
+      append = WindowCountW'(index) - window_keep;
+      if (WindowCountW'(index) < window_keep) begin
+        window_next[index] = (source < WindowCountW'(WindowBytes)) ? window_q[source] : '0;
+      end else if (append < WindowCountW'(RowBytes)) begin
+        window_next[index] = f2_vec_q[append[ByteW-1:0]];
+      end else begin
+        window_next[index] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q       <= '0;
+      window_count_q <= '0;
+    end else if (window_en) begin
+      window_q       <= window_next;
+      window_count_q <= window_keep + (f2_valid_q ? WindowCountW'(f2_count_q) : '0);
+    end
+  end
+
+  assign window_count  = window_count_q;
+  assign rbuf_pkt_data = window_q[RowBytes-1:0];
+
+endmodule
