@@ -457,6 +457,12 @@ last group its slots are the groups of the next slice in the column and idle
 slots. ``Drb = K + M + 1``, so the bits made due at slot ``t`` were requested
 at or before the request step ``t - M - 1`` and are present.
 
+An idle slot is counted on every third consecutive cycle in which the core
+starts no group while a finished slice still owes bits, and a group restarts
+that count. The slices of a column form one byte stream, so a slice's bytes
+follow those of the slice before it even when they are due earlier, as can
+happen after a frame whose set has a smaller ``Drb``.
+
 A byte is due when all its bits are due. The encoder sends a byte once it is
 due, present and its turn has come in the output order.
 
