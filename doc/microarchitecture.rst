@@ -112,8 +112,12 @@ and packs each substream into 16-bit words, earliest bit in bit 15. It sends
 ``ec_smux_count[s]`` (0 to 4) words of substream ``s`` per cycle, then the
 group's lengths (``udc_glen_t``, ``ec_smux_len_valid``) no earlier than the cycle
 of the last word that the group completed. After a slice's last group it pads
-the open word of each active substream with zeros, sends it with
-``ec_smux_word_last[s]`` and starts the next slice on a new word. It reports
+the open word of each active substream with zeros and starts the next slice on
+a new word. ``ec_smux_word_last[s]`` marks the word holding the last bit of
+the substream in the slice, which is the last word sent for ``s`` in that
+cycle. A slice that ends on a word boundary sends no extra zero word, and a
+cycle never carries words of two slices. The padded word can follow the
+group's lengths by a cycle. It reports
 ``udc_gstat_t`` to ``udc_stat`` for every group.
 
 Substream multiplexer
@@ -123,7 +127,8 @@ Substream multiplexer
 lengths, and runs the decoder request rule of the specification ``M`` groups
 behind ec, all remaining steps of a slice as soon as its last lengths arrive.
 Words taken beyond a substream's last word of the slice are zero. It sends up
-to 4 words per cycle (``smux_rbuf_count``, ``smux_rbuf_words``, word 0 first)
+to 4 words per cycle (``smux_rbuf_count``, ``smux_rbuf_words``, word 0 first),
+4 cycles after the lengths that trigger a step,
 and flags the last word of a slice (``smux_rbuf_slice_last``). 4 words a cycle
 keep up with the largest group, so a request step never falls behind.
 
@@ -136,7 +141,8 @@ exit delayed by ``RbufSlotDelay`` (16) cycles, and idle slots (3 cycles with no
 slot) while a finished slice owes bits. It offers the packetizer the next 8
 bytes of the column stream (``rbuf_pkt_data``, first byte in bits 7:0) with
 ``rbuf_pkt_count`` (0 to 8) of them due and present, and the packetizer takes
-``pkt_rbuf_take`` (0 to ``rbuf_pkt_count``) bytes per cycle. When its free space
+``pkt_rbuf_take`` (0 to ``rbuf_pkt_count``) bytes per cycle. A slot shows in
+``rbuf_pkt_count`` 20 cycles after its group's loop exit. When its free space
 falls below what the groups in flight can still write, it asserts
 ``rbuf_ife_stop`` and pulses ``rbuf_stat_underflow``.
 
