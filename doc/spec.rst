@@ -332,21 +332,27 @@ group sizes, so no QP is sent. Its state is kept per slice and restarts at the
 first group of every slice.
 
 Derived constants (see `Derived values`_): the removal delay ``K`` in groups,
-the buffer size ``BS = K x rq``, the absolute thresholds ``T(0..14)``, the mux
-reserve ``X`` and the slice bit budget ``SBX = SB - X``.
+the buffer size ``BS = K x rq``, the absolute thresholds ``T(0..14)`` and the
+mux reserve ``X``.
 
 Let ``C(n)`` be the number of bits of groups 0 to ``n`` of the slice,
 stuffing included (``C(n) = 0`` for ``n < 0``). ``Smax(q, n)`` is the size of
 group ``n`` in midpoint mode at QP ``q``, padding included, which is the largest
-size group ``n`` can take at that QP. ``Z(n)`` is the sum of
-``Smax(QPmax, j)`` over the groups ``j`` after ``n`` in the slice. The cap is::
+size group ``n`` can take at that QP. The cap is::
 
-    cap(n) = min(R(n), SBX - Z(n))
+    cap(n) = min(R(n), E(n))
 
-Fullness measure::
+With one slice column, ``E(n) = SB - X - Z(n)``, where ``Z(n)`` is the sum of
+``Smax(QPmax, j)`` over the groups ``j`` after ``n`` in the slice. With two or
+more columns, ``E(n) = (l + 1) x B - X - Z(n)`` for group ``n`` in line ``l``,
+where ``Z(n)`` is the sum over the groups after ``n`` in the same line. The
+line form keeps every bit of a line inside the line's own chunk, even counting
+the mux words requested ahead, so no bit has to wait for the other columns'
+chunks of the next picture line.
 
-    slack(n) = cap(n) - C(n)
-    F(n)     = BS - slack(n)
+Fullness::
+
+    F(n) = C(n) - R(n - K)
 
 The rate controller keeps three guarantees for every content and every
 accepted configuration:
@@ -354,7 +360,8 @@ accepted configuration:
 * Latency and overflow: ``C(n) <= R(n)``, so every bit of group ``n`` is due
   within the drain delay after the group.
 * Exact slice size: ``C(Ns - 1) <= SB - X``, so the slice's mux words and their
-  padding fit in ``SB`` bits.
+  padding fit in ``SB`` bits. With two or more columns, also
+  ``C(n) <= (l + 1) x B - X`` at the last group ``n`` of every line ``l``.
 * No underflow: ``C(n) >= R(n - K)``, so the drain finds its bits present.
 
 QP of group n
@@ -376,8 +383,9 @@ short last group of a line is followed at once by the next line.
    ``q >= q3`` with ``Y + Smax(q, n) <= cap(n)``, and ``QPmax`` when there is
    none.
 
-For ``n < 0`` we take ``C(n) = 0`` and ``cap(n) = 0``, so ``F(n) = BS`` and
-the first groups of a slice start from a full measure.
+For ``n < 0`` we take ``C(n) = 0`` and ``F(n) = 0``. The first groups of a
+slice therefore start from the table's lowest entries, and the guard holds them
+to the rate, which it relaxes as the groups come in under their bound.
 
 Stuffing
 ~~~~~~~~
@@ -391,8 +399,10 @@ Why the guarantees hold
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Validation ensures ``Smax(QPmax, n) <= rq <= r(n)`` for every group,
-``Z(-1) <= Ns x Smin <= SB - X`` and ``K x rq >= X``. Then ``cap`` grows by at least ``Smax(QPmax, n)`` from group to
-group, ``R(n - K) <= cap(n)`` for every ``n``, and the guard always finds
+``Ns x Smin <= SB - X`` (one column) or ``G x Smin <= B - X`` (two or more
+columns), and ``K x rq >= X``. Then ``cap`` grows by at least
+``Smax(QPmax, n)`` from group to group, ``R(n - K) <= cap(n)`` for every
+``n``, and the guard always finds
 ``QPmax`` acceptable when the previous guard steps held. Stuffing never makes
 ``C(n)`` exceed ``max(C(n - 1) + S(n), R(n - K))``, which is what the
 projection assumes. The bits of substream 0 in a stuffed group never exceed
@@ -561,10 +571,18 @@ which is due at most ``Xs`` slots after the group's own rate. Its pixels wait
 at most ``dlim`` cycles in the deal buffer, during which later columns also
 wait for earlier columns' chunks, and at most ``Cpipe`` cycles in the pipeline.
 Every idle gap between lines that falls inside the drain window adds its length.
-So the last bit of every group leaves the block no later than ``D`` cycles after
-the group's first pixel arrived, for any content, and with a ready link the
-cycle of every output beat depends on the configuration and the input timing
-only.
+With two or more columns every bit of a line lies in its own line's chunk, so
+the wait in the deal buffer and the wait for the earlier columns' chunks
+overlap and together stay within ``dlim``. So the last bit of every group
+leaves the block no later than ``D`` cycles after the group's first pixel
+arrived, for any content, and with a ready link the cycle of every output beat
+depends on the configuration and the input timing only.
+
+A frame's bytes follow the previous frame's last packet. When a frame's set
+has a smaller ``D`` than the previous frame's set, its start of frame is
+accepted no earlier than ``D_prev - D`` cycles after the previous frame's last
+input beat, so the previous frame's tail cannot push the new frame past its
+own bound.
 
 Validation
 ----------
@@ -583,8 +601,9 @@ Code  Failure
 5     ``bpc`` is not 8, 10 or 12
 6     reserved chroma format, or RGB with 4:2:2 or 4:2:0
 7     ``bpp16`` outside 96 to 192
-8     ``Smin > rq`` or ``Ns x Smin > SB - X``: groups at ``QPmax`` do not
-      fit the per-group rate or the slice budget
+8     ``Smin > rq``, or ``Ns x Smin > SB - X`` with one column, or
+      ``G x Smin > B - X`` with two or more: groups at ``QPmax`` do not fit
+      the per-group rate, the slice or the line
 9     ``Drb``, the largest value with ``D <= Dmax``, gives ``K < 1``,
       ``K x rq < X`` or ``Drb >= Ns``, or no value gives ``D <= Dmax``
 10    ``lag < 0``: the physical rate buffer is too small

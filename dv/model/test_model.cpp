@@ -404,7 +404,7 @@ void test_group_loop() {
 
 // HEADER, PACKETS AND BEATS
 void test_framing() {
-  udc::Config cfg = base_config(16, 2, 8, 2, 8, udc::kChroma444, true, 136);
+  udc::Config cfg = base_config(72, 2, 8, 2, 8, udc::kChroma444, true, 136);
   cfg.first_line_offset = -3;
   const udc::Picture pic = make_picture(cfg, Content::Mixed, 11);
   const udc::EncodeResult enc = udc::encode(cfg, pic);
@@ -414,15 +414,15 @@ void test_framing() {
   }
   const auto& h = enc.stream;
   const bool header_ok = h[0] == 0x55 && h[1] == 0x44 && h[2] == 0x43 && h[3] == 0x45 && h[4] == 1 && h[5] == 4 &&
-                         h[6] == 8 && h[7] == 2 && h[8] == 32 && h[9] == 0 && h[10] == 16 && h[12] == 16 &&
-                         h[14] == 8 && h[15] == 136 && h[16] == 17 && h[17] == 0 && h[18] == enc.drv.Drb &&
+                         h[6] == 8 && h[7] == 2 && h[8] == 144 && h[9] == 0 && h[10] == 16 && h[12] == 72 &&
+                         h[14] == 8 && h[15] == 136 && h[16] == 77 && h[17] == 0 && h[18] == enc.drv.Drb &&
                          h[20] == enc.drv.K && h[22] == enc.drv.M && h[23] == 2 && h[24] == 0xfd && h[25] == 2 &&
                          h[28] == 0 && h[43] == 18 && h[44] == 16 && h[58] == 240 && h[59] == 0 && h[63] == 0;
   report("header_bytes", header_ok);
 
   // packet of picture line 9: chunk 1 of slice row 1, column 0 then column 1
   const udc::Packet& pkt = enc.packets[1 + 9];
-  const size_t chunk = 17;
+  const size_t chunk = 77;
   bool packet_ok = pkt.length == 2 * chunk;
   for (size_t b = 0; b < chunk && packet_ok; ++b) {
     packet_ok = h[pkt.offset + b] == enc.slices[2].bytes[chunk + b] &&
@@ -431,8 +431,8 @@ void test_framing() {
   report("packet_order", packet_ok);
 
   const std::vector<udc::Beat> beats = udc::to_beats(enc.stream, enc.packets);
-  const bool beats_ok = beats.size() == 8 + 16 * 5 && beats[0].user && !beats[1].user && beats[7].last &&
-                        beats[7].keep == 0xff && !beats[8].user && beats[12].last && beats[12].keep == 0x03 &&
+  const bool beats_ok = beats.size() == 8 + 16 * 20 && beats[0].user && !beats[1].user && beats[7].last &&
+                        beats[7].keep == 0xff && !beats[8].user && beats[27].last && beats[27].keep == 0x03 && !beats[26].last &&
                         (beats[8].data & 0xff) == h[64];
   report("output_beats", beats_ok);
 }

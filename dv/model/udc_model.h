@@ -132,7 +132,7 @@ struct Derived {
   int M = 0;
   int Xs = 0;
   int s_min = 0;
-  int slice_min = 0;       // Ns x Smin, the slice budget test of code 8
+  int slice_min = 0;       // Ns x Smin (one column) or G x Smin, the budget test of code 8
   int dlim = 0;
   int Dmax = 0;
   int Drb = 0;

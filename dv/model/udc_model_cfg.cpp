@@ -85,7 +85,7 @@ void derive_basics(const Config& cfg, Derived& drv) {
   drv.M = ceil_div(kMuxWordBits + max_se - 1, kMinUnitBits) + 3;
   drv.Xs = ceil_div(drv.X, drv.rq);
   drv.s_min = forced_size(cfg, drv, fmt);
-  drv.slice_min = drv.Ns * drv.s_min;
+  drv.slice_min = drv.m > 1 ? drv.G * drv.s_min : drv.Ns * drv.s_min;
   drv.dlim = ceil_div((drv.m - 1) * L, drv.m) + kDealMargin;
   drv.Dmax = 2 * L + 128;
   const int backlog = (drv.m - 1) * drv.B / 4;
@@ -103,7 +103,8 @@ void derive_delays(const Config& cfg, Derived& drv, int drb) {
 
 bool forced_size_fails(const Derived& drv) {
   if (drv.s_min > drv.rq) return true;
-  return drv.read.slice_budget_check && drv.slice_min > drv.SB - drv.X;
+  const int budget = drv.m > 1 ? drv.B : drv.SB;
+  return drv.read.slice_budget_check && drv.slice_min > budget - drv.X;
 }
 
 bool delays_ok(const Derived& drv, int drb) {
@@ -379,13 +380,18 @@ SlicePlan make_slice_plan(const Config& cfg, const Derived& drv, int row) {
       plan.R[n] = total;
     }
   }
+  // Z(n) runs over the rest of the slice with one column, over the rest of the line with more.
+  const bool per_line = drv.m > 1;
   int after = 0;
   for (int n = drv.Ns - 1; n >= 0; --n) {
+    if (per_line && n % drv.G == drv.G - 1) after = 0;
     plan.Z[n] = after;
     after += smax(fmt, plan.layout[n], drv.qp_max);
   }
-  const int sbx = drv.SB - drv.X;
-  for (int n = 0; n < drv.Ns; ++n) plan.cap[n] = std::min(plan.R[n], sbx - plan.Z[n]);
+  for (int n = 0; n < drv.Ns; ++n) {
+    const int budget = per_line ? (n / drv.G + 1) * drv.B : drv.SB;
+    plan.cap[n] = std::min(plan.R[n], budget - drv.X - plan.Z[n]);
+  }
   return plan;
 }
 

@@ -167,17 +167,22 @@ void check_rate_control(const Config& cfg, const Derived& drv, const EncodeResul
   for (const SliceResult& slice : enc.slices) {
     const std::vector<GroupTrace>& g = slice.groups;
     const int ns = static_cast<int>(g.size());
+    const bool per_line = drv.m > 1;
     std::vector<long> after(ns, 0);
-    for (int n = ns - 2; n >= 0; --n) after[n] = after[n + 1] + trace_smax(fmt, g[n + 1], drv.qp_max);
+    for (int n = ns - 2; n >= 0; --n) {
+      const bool line_end = per_line && (n + 1) % drv.G == 0;
+      after[n] = line_end ? 0L : after[n + 1] + trace_smax(fmt, g[n + 1], drv.qp_max);
+    }
     auto C = [&](int n) { return n < 0 ? 0L : static_cast<long>(g[n].C); };
     auto R = [&](int n) { return n < 0 ? 0L : static_cast<long>(g[n].R); };
     for (int n = 0; n < ns; ++n) {
       const GroupTrace& tr = g[n];
       ++rep.checks;
-      const long cap = std::min(R(n), static_cast<long>(drv.SB - drv.X) - after[n]);
+      const long budget = per_line ? static_cast<long>(n / drv.G + 1) * drv.B : static_cast<long>(drv.SB);
+      const long cap = std::min(R(n), budget - drv.X - after[n]);
       if (cap != tr.cap) rep.fail(where(tr) + "cap(n) differs from its recomputation");
 
-      const long fullness = n < kQpLag ? drv.BS : g[n - kQpLag].F;
+      const long fullness = n < kQpLag ? 0L : g[n - kQpLag].F;
       int idx = 0;
       for (int t : drv.T) idx += fullness >= t;
       int qp = std::min(cfg.qp_table[idx], drv.qp_max);
@@ -196,7 +201,7 @@ void check_rate_control(const Config& cfg, const Derived& drv, const EncodeResul
       if (tr.size > trace_smax(fmt, tr, tr.qp) || (tr.mode == Mode::Mid && tr.size != trace_smax(fmt, tr, tr.qp)))
         rep.fail(where(tr) + "group size against the midpoint size");
       ++rep.checks;
-      if (tr.F != drv.BS - (tr.cap - tr.C)) rep.fail(where(tr) + "F(n)");
+      if (tr.F != tr.C - R(n - drv.K)) rep.fail(where(tr) + "F(n)");
     }
   }
 }

@@ -25,7 +25,7 @@ int RateController::C(int n) const {
   return c_[n];
 }
 
-int RateController::F(int n) const { return drv_.BS - (cap(n) - C(n)); }
+int RateController::F(int n) const { return n < 0 ? 0 : C(n) - R(n - drv_.K); }
 
 int RateController::qp(int n) const { return qp_.at(n); }
 
