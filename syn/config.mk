@@ -1,0 +1,40 @@
+UDC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+UDC_TOP ?= udc_top
+UDC_FILELIST ?= $(UDC_ROOT)/rtl/udc_top.f
+UDC_PARAMS ?=
+
+# DESIGN
+export PLATFORM = asap7
+export DESIGN_NAME = $(UDC_TOP)
+export DESIGN_NICKNAME = $(UDC_TOP)
+export VERILOG_FILES = $(addprefix $(UDC_ROOT)/,$(filter-out +% -% //%,$(shell cat $(UDC_FILELIST))))
+export VERILOG_INCLUDE_DIRS = $(UDC_ROOT)/rtl
+export VERILOG_DEFINES = -D UDC_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = $(subst =, ,$(UDC_PARAMS))
+export SDC_FILE = $(UDC_ROOT)/syn/udc.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# Every size the RAM wrappers can pick. The platform has no GDS for them.
+UDC_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+  fakeram7_128x64 fakeram7_64x256 fakeram7_64x28 fakeram7_64x25 fakeram7_64x21 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(UDC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(UDC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
