@@ -1,0 +1,404 @@
+#include "udc_tb_case.h"
+
+#include <algorithm>
+#include <fstream>
+#include <random>
+#include <sstream>
+#include <stdexcept>
+
+namespace udc_tb {
+
+namespace {
+
+std::vector<std::string> split(const std::string& text, char sep) {
+  std::vector<std::string> out;
+  std::stringstream ss(text);
+  std::string item;
+  while (std::getline(ss, item, sep))
+    if (!item.empty()) out.push_back(item);
+  return out;
+}
+
+int to_int(const std::string& text) { return std::stoi(text, nullptr, 0); }
+
+// Keys keep their order because m scales the slice width given before it
+struct KeyValues : std::vector<std::pair<std::string, std::string>> {
+  size_t count(const std::string& key) const {
+    return std::any_of(begin(), end(), [&](const value_type& kv) { return kv.first == key; }) ? 1 : 0;
+  }
+  std::string& operator[](const std::string& key) {
+    for (value_type& kv : *this)
+      if (kv.first == key) return kv.second;
+    push_back({key, ""});
+    return back().second;
+  }
+  const std::string& at(const std::string& key) const {
+    for (const value_type& kv : *this)
+      if (kv.first == key) return kv.second;
+    throw std::runtime_error("missing key " + key);
+  }
+  void erase(const std::string& key) {
+    std::vector<value_type>::erase(
+        std::remove_if(begin(), end(), [&](const value_type& kv) { return kv.first == key; }), end());
+  }
+};
+
+KeyValues key_values(const std::vector<std::string>& words, size_t from, std::vector<std::string>* bare = nullptr) {
+  KeyValues kv;
+  for (size_t i = from; i < words.size(); ++i) {
+    const size_t eq = words[i].find('=');
+    if (eq == std::string::npos) {
+      if (bare) bare->push_back(words[i]);
+      continue;
+    }
+    kv.push_back({words[i].substr(0, eq), words[i].substr(eq + 1)});
+  }
+  return kv;
+}
+
+uint32_t irq_bits(const std::string& list) {
+  uint32_t bits = 0;
+  for (const std::string& name : split(list, ',')) {
+    if (name == "FRAMING") bits |= kIrqFraming;
+    else if (name == "UNDERFLOW") bits |= kIrqUnderflow;
+    else if (name == "OVERFLOW") bits |= kIrqOverflow;
+    else if (name == "CFG_ERROR") bits |= kIrqCfgError;
+    else if (name == "FRAME_DONE") bits |= kIrqFrameDone;
+    else if (name == "CFG_DONE") bits |= kIrqCfgDone;
+    else throw std::runtime_error("unknown interrupt bit " + name);
+  }
+  return bits;
+}
+
+void apply_table(udc::Config& cfg, const std::string& table) {
+  const int qp_max = 2 * (cfg.bpc - 1);
+  int value = 0;
+  if (table == "low") value = 0;
+  else if (table == "mid") value = qp_max / 2;
+  else if (table == "high") value = qp_max;
+  else throw std::runtime_error("unknown table level " + table);
+  cfg.qp_table.fill(value);
+}
+
+struct Parser {
+  CaseSpec spec;
+  udc::Config current;
+  bool pending_commit = true;
+  const std::vector<std::string>& corpus;
+
+  explicit Parser(const std::vector<std::string>& names) : corpus(names) {}
+
+  RunSpec& run() {
+    if (spec.runs.empty()) start_run("");
+    return spec.runs.back();
+  }
+
+  void start_run(const std::string& label) {
+    RunSpec r;
+    r.label = label;
+    spec.runs.push_back(r);
+    pending_commit = true;
+  }
+
+  int push_config(RunSpec& r) {
+    r.configs.push_back(current);
+    return static_cast<int>(r.configs.size()) - 1;
+  }
+
+  void add_frame(const std::string& image, const Fault& fault) {
+    RunSpec& r = run();
+    FrameSpec f;
+    f.image = image;
+    f.fault = fault;
+    if (pending_commit || r.configs.empty()) {
+      f.cfg = push_config(r);
+      f.commit_before = true;
+      pending_commit = false;
+    } else {
+      f.cfg = static_cast<int>(r.configs.size()) - 1;
+    }
+    r.frames.push_back(f);
+  }
+
+  void line(const std::vector<std::string>& w) {
+    const std::string& cmd = w[0];
+    if (cmd == "run") {
+      start_run(w.size() > 1 ? w[1] : "");
+      current = udc::Config{};
+    } else if (cmd == "config") {
+      for (const auto& kv : key_values(w, 1)) apply_config_key(current, kv.first, kv.second);
+      pending_commit = true;
+    } else if (cmd == "frame" || cmd == "frames") {
+      std::vector<std::string> bare;
+      auto kv = key_values(w, 1, &bare);
+      Fault fault;
+      if (kv.count("fault")) {
+        const std::string& k = kv["fault"];
+        if (k == "short_line") fault.kind = Fault::ShortLine;
+        else if (k == "long_line") fault.kind = Fault::LongLine;
+        else if (k == "early_tuser") fault.kind = Fault::EarlyUser;
+        else if (k == "extra_lines") fault.kind = Fault::ExtraLines;
+        else throw std::runtime_error("unknown fault " + k);
+        fault.line = kv.count("line") ? to_int(kv["line"]) : 0;
+        fault.beats = kv.count("beats") ? to_int(kv["beats"]) : 0;
+        fault.count = kv.count("count") ? to_int(kv["count"]) : 1;
+      }
+      const std::string images = kv.count("image") ? kv["image"] : kv["images"];
+      for (const std::string& image : split(images, ',')) add_frame(image, fault);
+    } else if (cmd == "source") {
+      SourceSpec& s = run().source;
+      std::vector<std::string> bare;
+      auto kv = key_values(w, 1, &bare);
+      for (const std::string& b : bare) {
+        if (b == "full") s.mode = SourceSpec::Full;
+        else if (b == "random") s.mode = SourceSpec::Random;
+        else throw std::runtime_error("unknown source mode " + b);
+      }
+      if (kv.count("gap")) {
+        s.mode = SourceSpec::Gap;
+        s.gap = to_int(kv["gap"]);
+      }
+      if (kv.count("prob")) s.prob = std::stod(kv["prob"]);
+      if (kv.count("max")) s.max = to_int(kv["max"]);
+    } else if (cmd == "sink") {
+      SinkPattern& s = run().sink;
+      std::vector<std::string> bare;
+      auto kv = key_values(w, 1, &bare);
+      for (const std::string& b : bare) {
+        if (b == "always") s.mode = SinkPattern::Always;
+        else if (b == "random") s.mode = SinkPattern::Random;
+        else if (b == "line_end") s.mode = SinkPattern::LineEnd;
+        else if (b == "long") s.mode = SinkPattern::Long;
+        else throw std::runtime_error("unknown sink mode " + b);
+      }
+      if (kv.count("prob")) s.prob = std::stod(kv["prob"]);
+      if (kv.count("stall")) s.stall = to_int(kv["stall"]);
+      if (kv.count("every")) s.every = to_int(kv["every"]);
+      if (kv.count("packets"))
+        for (const std::string& p : split(kv["packets"], ':')) s.packets.push_back(to_int(p));
+    } else if (cmd == "action") {
+      RunSpec& r = run();
+      std::vector<std::string> bare;
+      auto kv = key_values(w, 1, &bare);
+      Action a;
+      a.frame = to_int(kv.at("frame"));
+      a.line = to_int(kv.at("line"));
+      kv.erase("frame");
+      kv.erase("line");
+      if (std::find(bare.begin(), bare.end(), "reset") != bare.end()) {
+        a.kind = Action::Reset;
+        pending_commit = true;
+      } else {
+        a.kind = Action::Commit;
+        for (const auto& item : kv) apply_config_key(current, item.first, item.second);
+        a.cfg = push_config(r);
+        pending_commit = false;
+      }
+      r.actions.push_back(a);
+    } else if (cmd == "check") {
+      for (size_t i = 1; i < w.size(); ++i) {
+        if (w[i] == "latency") run().check_latency = true;
+        else throw std::runtime_error("unknown check " + w[i]);
+      }
+    } else if (cmd == "measure") {
+      for (size_t i = 1; i < w.size(); ++i) {
+        if (w[i] == "stall") run().measure_stall = true;
+        else if (w[i] == "timeline") run().measure_timeline = true;
+        else if (w[i] == "psnr") run().measure_psnr = true;
+        else throw std::runtime_error("unknown measurement " + w[i]);
+      }
+    } else if (cmd == "expect") {
+      auto kv = key_values(w, 1);
+      if (kv.count("irq")) run().irq_required |= irq_bits(kv["irq"]);
+      if (kv.count("allow")) run().irq_allowed |= irq_bits(kv["allow"]);
+      if (kv.count("stall")) run().expect_stall = to_int(kv["stall"]);
+    } else if (cmd == "sweep") {
+      sweep(key_values(w, 1));
+    } else if (cmd == "procedure") {
+      spec.procedure = w.at(1);
+      for (const auto& kv : key_values(w, 2)) spec.args[kv.first] = kv.second;
+    } else if (cmd == "validate") {
+      Validation v;
+      v.cfg = current;
+      for (const auto& kv : key_values(w, 1)) {
+        if (kv.first == "intent") v.intent = to_int(kv.second);
+        else apply_config_key(v.cfg, kv.first, kv.second);
+      }
+      spec.validations.push_back(v);
+    } else if (cmd == "seed") {
+      spec.seed = static_cast<unsigned>(to_int(w.at(1)));
+    } else if (cmd == "random") {
+      const int count = w.size() > 1 ? to_int(w[1]) : 1;
+      for (int i = 0; i < count; ++i) spec.runs.push_back(random_run(spec.seed * 7919u + i, corpus));
+    } else {
+      throw std::runtime_error("unknown case command " + cmd);
+    }
+  }
+
+  // One run per image and table level, each a single frame of the current run
+  void sweep(KeyValues kv) {
+    const RunSpec base = run();
+    spec.runs.pop_back();
+    for (const std::string& image : split(kv["images"], ',')) {
+      for (const std::string& table : split(kv["tables"], ',')) {
+        RunSpec r = base;
+        r.label = image + "/" + table;
+        r.frames.clear();
+        r.configs.assign(1, current);
+        apply_table(r.configs[0], table);
+        FrameSpec f;
+        f.image = image;
+        f.cfg = 0;
+        f.commit_before = true;
+        r.frames.push_back(f);
+        spec.runs.push_back(r);
+      }
+    }
+  }
+};
+
+}  // namespace
+
+// CONFIGURATION KEYS
+void apply_config_key(udc::Config& c, const std::string& key, const std::string& val) {
+  auto list = [&](size_t n) {
+    std::vector<int> v;
+    for (const std::string& item : split(val, ':')) v.push_back(to_int(item));
+    if (v.size() == 1) v.assign(n, v[0]);
+    if (v.size() != n) throw std::runtime_error("list " + key + " needs " + std::to_string(n) + " values");
+    return v;
+  };
+  if (key == "pic_width") c.pic_width = to_int(val);
+  else if (key == "pic_height") c.pic_height = to_int(val);
+  else if (key == "slice_width") c.slice_width = to_int(val);
+  else if (key == "slice_height") c.slice_height = to_int(val);
+  else if (key == "m") c.pic_width = to_int(val) * c.slice_width;
+  else if (key == "bpc") c.bpc = to_int(val);
+  else if (key == "chroma") c.chroma = val == "444" ? 0 : val == "422" ? 1 : val == "420" ? 2 : to_int(val);
+  else if (key == "ycbcr") c.ycbcr = to_int(val) != 0;
+  else if (key == "bpp16") c.bpp16 = to_int(val);
+  else if (key == "bpp") c.bpp16 = static_cast<int>(std::stod(val) * 16 + 0.5);
+  else if (key == "gap") c.gap = to_int(val);
+  else if (key == "enable") c.enable = to_int(val) != 0;
+  else if (key == "ich") c.ich_en = to_int(val) != 0;
+  else if (key == "bp") c.bp_en = to_int(val) != 0;
+  else if (key == "flat_qp") c.flat_qp = to_int(val);
+  else if (key == "first_line_offset") c.first_line_offset = to_int(val);
+  else if (key == "flat_threshold") c.flat_threshold = to_int(val);
+  else if (key == "qp_table") {
+    const auto v = list(udc::kQpTableEntries);
+    std::copy(v.begin(), v.end(), c.qp_table.begin());
+  } else if (key == "thresh") {
+    const auto v = list(udc::kNumThresholds);
+    std::copy(v.begin(), v.end(), c.thresh_frac.begin());
+  } else if (key == "table") {
+    apply_table(c, val);
+  } else {
+    throw std::runtime_error("unknown configuration key " + key);
+  }
+}
+
+// CASE FILE
+CaseSpec read_case(const std::string& path, const std::vector<std::string>& corpus_names) {
+  std::ifstream in(path);
+  if (!in) throw std::runtime_error("cannot read case file " + path);
+  Parser p(corpus_names);
+  std::string base = path.substr(path.find_last_of('/') + 1);
+  p.spec.name = base.substr(0, base.find('.'));
+  std::string text;
+  int number = 0;
+  while (std::getline(in, text)) {
+    ++number;
+    const size_t hash = text.find('#');
+    if (hash != std::string::npos) text.resize(hash);
+    std::istringstream ss(text);
+    std::vector<std::string> words;
+    std::string word;
+    while (ss >> word) words.push_back(word);
+    if (words.empty()) continue;
+    try {
+      p.line(words);
+    } catch (const std::exception& err) {
+      throw std::runtime_error(path + ":" + std::to_string(number) + ": " + err.what());
+    }
+  }
+  return p.spec;
+}
+
+// RANDOM RUNS
+RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names) {
+  std::mt19937 rng(seed);
+  auto pick = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
+  auto chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
+
+  auto random_config = [&]() {
+    for (;;) {
+      udc::Config c;
+      const int bpcs[3] = {8, 10, 12};
+      c.bpc = bpcs[pick(0, 2)];
+      c.ycbcr = chance(0.3);
+      const int m = pick(1, 4);
+      c.slice_width = 4 * pick(4, 256 / m);
+      c.pic_width = m * c.slice_width;
+      c.slice_height = pick(8, 16);
+      c.pic_height = c.slice_height * pick(1, 2);
+      c.bpp16 = pick(96, 192);
+      c.gap = chance(0.5) ? 0 : pick(1, 64);
+      const int qp_max = 2 * (c.bpc - 1);
+      int q = 0;
+      for (int i = 0; i < udc::kQpTableEntries; ++i) {
+        q = std::min(qp_max + 2, q + pick(0, 3));
+        c.qp_table[i] = q;
+      }
+      int t = 0;
+      for (int i = 0; i < udc::kNumThresholds; ++i) {
+        t = std::min(255, t + pick(0, 30));
+        c.thresh_frac[i] = t;
+      }
+      c.flat_qp = pick(0, qp_max);
+      c.flat_threshold = pick(0, 8);
+      c.first_line_offset = pick(-3, 3);
+      udc::Derived drv;
+      if (udc::derive(c, drv) == udc::Status::Ok) return c;
+    }
+  };
+
+  RunSpec r;
+  r.label = "seed " + std::to_string(seed);
+  r.configs.push_back(random_config());
+  const int frames = pick(1, 2);
+  for (int f = 0; f < frames; ++f) {
+    if (f > 0 && chance(0.5)) r.configs.push_back(random_config());
+    FrameSpec fs;
+    fs.image = corpus_names.empty() ? "" : corpus_names[pick(0, static_cast<int>(corpus_names.size()) - 1)];
+    fs.cfg = static_cast<int>(r.configs.size()) - 1;
+    fs.commit_before = f == 0 || fs.cfg != r.frames.back().cfg;
+    r.frames.push_back(fs);
+  }
+
+  // stimulus
+  const int source_kind = pick(0, 2);
+  int gap_limit = r.configs[0].gap;
+  for (const udc::Config& c : r.configs) gap_limit = std::min(gap_limit, c.gap);
+  if (source_kind == 0) {
+    r.source.mode = SourceSpec::Full;
+  } else if (source_kind == 1) {
+    r.source.mode = SourceSpec::Gap;
+    r.source.gap = gap_limit > 0 ? pick(1, gap_limit) : 0;
+  } else {
+    r.source.mode = SourceSpec::Random;
+    r.source.prob = 0.05 * pick(1, 6);
+    r.source.max = pick(1, 12);
+  }
+  if (chance(0.5)) {
+    r.sink.mode = SinkPattern::Always;
+  } else {
+    r.sink.mode = SinkPattern::Random;
+    r.sink.prob = 0.6 + 0.1 * pick(0, 4);
+  }
+  r.check_latency = r.source.mode != SourceSpec::Random && r.sink.mode == SinkPattern::Always;
+  r.irq_allowed = r.sink.mode == SinkPattern::Always ? 0u : static_cast<uint32_t>(kIrqUnderflow);
+  return r;
+}
+
+}  // namespace udc_tb

@@ -1,0 +1,85 @@
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "udc_model.h"
+#include "udc_tb_env.h"
+
+namespace udc_tb {
+
+struct Fault {
+  enum Kind { None, ShortLine, LongLine, EarlyUser, ExtraLines };
+  Kind kind = None;
+  int line = 0;   // picture line of the fault
+  int beats = 0;  // ShortLine: beats sent, LongLine: extra beats, EarlyUser: beat carrying tuser
+  int count = 0;  // ExtraLines: lines after the picture
+};
+
+struct FrameSpec {
+  std::string image;
+  int cfg = 0;                 // configuration the stimulus is built for
+  bool commit_before = false;  // commit cfg before the frame starts
+  Fault fault;
+};
+
+struct SourceSpec {
+  enum Mode { Full, Gap, Random };
+  Mode mode = Full;
+  int gap = 0;        // Gap: idle cycles between lines
+  double prob = 0.0;  // Random: chance of an idle run before a beat
+  int max = 0;        // Random: longest idle run
+  bool tdata_first = false;
+};
+
+struct Action {
+  enum Kind { Commit, Reset };
+  Kind kind = Commit;
+  int frame = 0;
+  int line = 0;
+  int cfg = 0;  // Commit: configuration to commit
+};
+
+struct RunSpec {
+  std::string label;
+  std::vector<udc::Config> configs;
+  std::vector<FrameSpec> frames;
+  std::vector<Action> actions;
+  SourceSpec source;
+  SinkPattern sink;
+  bool check_latency = false;
+  bool measure_stall = false;
+  bool measure_timeline = false;
+  bool measure_psnr = false;
+  uint32_t irq_required = 0;
+  uint32_t irq_allowed = 0;  // may be set beyond the defaults
+  long expect_stall = -1;    // stall cycles the run must show
+  int commit_poll_gap = 0;
+};
+
+struct Validation {
+  int intent = -1;  // status code the case means to provoke
+  udc::Config cfg;
+};
+
+struct CaseSpec {
+  std::string name;
+  std::string procedure;  // a named register or reset procedure instead of streams
+  std::map<std::string, std::string> args;
+  std::vector<RunSpec> runs;
+  std::vector<Validation> validations;
+  unsigned seed = 1;
+};
+
+// Case file reader; the random generator needs the corpus names
+CaseSpec read_case(const std::string& path, const std::vector<std::string>& corpus_names);
+
+// Configuration keys shared by case files and procedures
+void apply_config_key(udc::Config& cfg, const std::string& key, const std::string& value);
+
+// Random run of a seed
+RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names);
+
+}  // namespace udc_tb

@@ -1,0 +1,276 @@
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <set>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "udc_tb_case.h"
+#include "udc_tb_check.h"
+#include "udc_tb_run.h"
+
+namespace {
+
+const char* const kUsage =
+    "usage: udc_tb --case FILE --corpus LIST --frames DIR --out DIR [--seed N] [+plusargs]\n"
+    "       udc_tb --selfcheck --corpus LIST --frames DIR\n";
+
+std::string fixed(double value, int digits) {
+  if (std::isinf(value)) return "inf";
+  char text[32];
+  std::snprintf(text, sizeof text, "%.*f", digits, value);
+  return text;
+}
+
+// HARNESS SELF-CHECK
+// The output checks run on the model encoder's own beats and reconstruction,
+// clean and with one planted fault each, before any RTL result is trusted.
+struct Planted {
+  const char* what;
+  int kind;  // 0 none, 1 stream bit, 2 reconstruction sample, 3 tkeep
+};
+
+bool selfcheck(udc_tb::Corpus& corpus, const udc_tb::Settings& settings) {
+  std::vector<udc::Config> configs(3);
+  configs[0].pic_width = 1024;
+  configs[0].pic_height = 32;
+  configs[1].slice_width = 20;
+  configs[1].pic_width = 80;
+  configs[1].slice_height = 8;
+  configs[1].pic_height = 16;
+  configs[1].bpc = 8;
+  configs[1].bpp16 = 131;
+  configs[2] = configs[0];
+  configs[2].ycbcr = true;
+  configs[2].bpc = 12;
+  configs[2].bpp16 = 100;
+  const Planted faults[] = {{"clean", 0}, {"flipped stream bit", 1}, {"wrong reconstruction", 2}, {"bad tkeep", 3}};
+  bool ok = true;
+  for (const udc::Config& cfg : configs) {
+    const udc::Picture pic = udc_tb::make_picture(corpus.image("testsrc2"), cfg.pic_width, cfg.pic_height, cfg.bpc);
+    const udc::EncodeResult enc = udc::encode(cfg, pic, settings.impl);
+    for (const Planted& fault : faults) {
+      std::vector<uint8_t> stream = enc.stream;
+      if (fault.kind == 1) stream[stream.size() / 2] ^= 0x10;
+      const std::vector<udc::Beat> model_beats = udc::to_beats(stream, enc.packets);
+      std::vector<udc_tb::OutBeat> beats;
+      long cycle = 100;
+      for (const udc::Beat& b : model_beats) {
+        udc_tb::OutBeat o;
+        o.data = b.data;
+        o.keep = b.keep;
+        o.last = b.last;
+        o.user = b.user;
+        o.cycle = cycle++;
+        beats.push_back(o);
+      }
+      if (fault.kind == 3) beats[beats.size() / 2].keep = 0x7f;
+      std::array<std::vector<udc_tb::RecGroup>, udc_tb::kCores> rec;
+      std::array<std::vector<udc_tb::CodedRec>, udc_tb::kCores> coded;
+      for (const udc::SliceResult& slice : enc.slices) {
+        for (const udc::GroupTrace& tr : slice.groups) {
+          udc_tb::RecGroup g;
+          g.frame_first = slice.row == 0 && tr.tag.n == 0;
+          g.frame_last = slice.row == cfg.pic_height / cfg.slice_height - 1 && tr.tag.slice_last;
+          g.slice_first = tr.tag.slice_first;
+          g.slice_last = tr.tag.slice_last;
+          g.line_first = tr.tag.line_first;
+          g.line_last = tr.tag.line_last;
+          g.first_line = tr.tag.first_line;
+          g.group = tr.tag.group;
+          g.line = tr.tag.line;
+          g.last_pix = tr.tag.last_pix;
+          for (int j = 0; j < 3; ++j)
+            for (int c = 0; c < 3; ++c) g.pix[static_cast<size_t>(j)][static_cast<size_t>(c)] = tr.rec[c][j];
+          rec[static_cast<size_t>(slice.col)].push_back(g);
+        }
+      }
+      if (fault.kind == 2) rec[0][rec[0].size() / 3].pix[1][2] ^= 1;
+      udc_tb::ExpectedFrame e;
+      e.image = "testsrc2";
+      e.cfg = cfg;
+      e.picture = pic;
+      udc_tb::CheckOptions opt;
+      opt.impl = settings.impl;
+      udc_tb::RunReport rep;
+      udc_tb::check_output({e}, beats, rec, coded, opt, rep);
+      const bool clean = rep.pass() && rep.model_differ == 0;
+      const bool expect_clean = fault.kind == 0;
+      if (clean != expect_clean) {
+        ok = false;
+        std::printf("selfcheck: %dx%d L %d %s: checks %s\n", cfg.pic_width, cfg.pic_height, cfg.slice_width,
+                    fault.what, clean ? "missed the fault" : "failed a clean frame");
+        for (const std::string& f : rep.failures) std::printf("  fail: %s\n", f.c_str());
+      }
+    }
+  }
+  std::printf("SELFCHECK %s\n", ok ? "PASS" : "FAIL");
+  return ok;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string case_path;
+  std::string corpus_path;
+  std::string frame_dir;
+  udc_tb::Settings settings;
+  unsigned seed = 1;
+  bool self = false;
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    auto value = [&]() -> std::string {
+      if (i + 1 >= argc) {
+        std::fprintf(stderr, "%s", kUsage);
+        std::exit(2);
+      }
+      return argv[++i];
+    };
+    if (arg == "--case") case_path = value();
+    else if (arg == "--corpus") corpus_path = value();
+    else if (arg == "--frames") frame_dir = value();
+    else if (arg == "--out") settings.out_dir = value();
+    else if (arg == "--seed") seed = static_cast<unsigned>(std::stoul(value()));
+    else if (arg == "--ffmpeg") settings.ffmpeg = value();
+    else if (arg == "--selfcheck") self = true;
+    else if (!arg.empty() && arg[0] == '+') settings.plusargs.push_back(arg);
+    else {
+      std::fprintf(stderr, "%s", kUsage);
+      return 2;
+    }
+  }
+  if (self && !corpus_path.empty() && !frame_dir.empty()) {
+    try {
+      udc_tb::Corpus corpus(corpus_path, frame_dir);
+      return selfcheck(corpus, settings) ? 0 : 1;
+    } catch (const std::exception& err) {
+      std::printf("SELFCHECK FAIL: %s\n", err.what());
+      return 1;
+    }
+  }
+  if (case_path.empty() || corpus_path.empty() || frame_dir.empty() || settings.out_dir.empty()) {
+    std::fprintf(stderr, "%s", kUsage);
+    return 2;
+  }
+
+  std::string name = case_path.substr(case_path.find_last_of('/') + 1);
+  name = name.substr(0, name.find('.'));
+  std::vector<udc_tb::RunReport> reports;
+  udc_tb::CaseSpec spec;
+  try {
+    udc_tb::Corpus corpus(corpus_path, frame_dir);
+    spec = udc_tb::read_case(case_path, corpus.names());
+    if (!spec.procedure.empty()) {
+      reports = udc_tb::run_procedure(spec, settings, corpus);
+    } else {
+      unsigned run_seed = seed * 1000003u + spec.seed;
+      for (const udc_tb::RunSpec& run : spec.runs) {
+        reports.push_back(udc_tb::execute_run(run, settings, corpus, run_seed++));
+        const udc_tb::RunReport& r = reports.back();
+        std::printf("run '%s': %s, %d frames, %ld groups, %ld cycles\n", r.label.c_str(),
+                    r.pass() ? "pass" : "FAIL", r.frames_checked, r.groups_checked, r.cycles);
+        for (const std::string& f : r.failures) std::printf("  fail: %s\n", f.c_str());
+        for (const std::string& n : r.notes) std::printf("  note: %s\n", n.c_str());
+        std::fflush(stdout);
+      }
+    }
+  } catch (const std::exception& err) {
+    udc_tb::RunReport r;
+    r.fail(std::string("harness error: ") + err.what());
+    reports.push_back(r);
+    std::printf("  fail: %s\n", err.what());
+  }
+
+  // SUMMARY
+  bool pass = !reports.empty();
+  int frames = 0;
+  long groups = 0;
+  long late = 0;
+  long latency_groups = 0;
+  long min_slack = LONG_MAX;
+  long max_latency = 0;
+  long stall = 0;
+  int match = 0;
+  int differ = 0;
+  std::string first_diff;
+  std::set<uint64_t> timelines;
+  std::set<int> dvalues;
+  std::vector<udc_tb::PsnrFigure> psnr;
+  for (const udc_tb::RunReport& r : reports) {
+    pass = pass && r.pass();
+    frames += r.frames_checked;
+    groups += r.groups_checked;
+    late += r.late_groups;
+    latency_groups += r.latency_groups;
+    min_slack = std::min(min_slack, r.min_slack);
+    max_latency = std::max(max_latency, r.max_latency);
+    stall += r.stall_cycles;
+    match += r.model_match;
+    differ += r.model_differ;
+    if (first_diff.empty()) first_diff = r.model_first_diff;
+    timelines.insert(r.timeline_hash);
+    for (int d : r.latency_d) dvalues.insert(d);
+    psnr.insert(psnr.end(), r.psnr.begin(), r.psnr.end());
+  }
+
+  std::ostringstream line;
+  line << "RESULT " << name << " " << (pass ? "PASS" : "FAIL");
+  if (spec.procedure.empty()) {
+    line << " frames=" << frames << " groups=" << groups << " model=" << match << "/" << (match + differ);
+    if (latency_groups) line << " late=" << late << "/" << latency_groups << " slack=" << min_slack;
+    line << " stall=" << stall;
+  } else {
+    line << " steps=" << reports.size();
+  }
+  if (!pass) {
+    for (const udc_tb::RunReport& r : reports)
+      if (!r.failures.empty()) {
+        line << " first: [" << r.label << "] " << r.failures.front();
+        break;
+      }
+  }
+  std::printf("%s\n", line.str().c_str());
+  if (!first_diff.empty()) std::printf("MODEL %s first mismatch: %s\n", name.c_str(), first_diff.c_str());
+
+  // MEASUREMENTS
+  bool want_stall = false;
+  bool want_timeline = false;
+  for (const udc_tb::RunSpec& run : spec.runs) {
+    want_stall = want_stall || run.measure_stall;
+    want_timeline = want_timeline || run.measure_timeline;
+  }
+  if (want_stall) std::printf("MEASURE %s input stall cycles %ld\n", name.c_str(), stall);
+  std::ostringstream ds;
+  for (int d : dvalues) ds << " " << d;
+  if (latency_groups)
+    std::printf("MEASURE %s groups on time %ld of %ld, least slack %ld cycles, longest group latency %ld cycles, D%s\n",
+                name.c_str(), latency_groups - late, latency_groups, min_slack, max_latency, ds.str().c_str());
+  if (want_timeline) {
+    std::printf("MEASURE %s timeline over %zu runs: %zu distinct output timelines, %zu distinct D (target 1 and 1)\n",
+                name.c_str(), reports.size(), timelines.size(), dvalues.size());
+    for (const udc_tb::RunSpec& run : spec.runs) {
+      if (run.configs.empty()) continue;
+      const int dmax = 2 * run.configs[0].slice_width + 128;
+      for (int d : dvalues)
+        std::printf("MEASURE %s D = %d against 2 x slice_width + 128 = %d: %s\n", name.c_str(), d, dmax,
+                    d <= dmax ? "within" : "EXCEEDS");
+      break;
+    }
+  }
+  if (!psnr.empty()) {
+    double sum = 0;
+    int finite = 0;
+    for (const udc_tb::PsnrFigure& p : psnr) {
+      if (!std::isinf(p.psnr)) {
+        sum += p.psnr;
+        ++finite;
+      }
+      std::printf("MEASURE %s psnr %s %d-bit %s bpp: %s dB%s\n", name.c_str(), p.image.c_str(), p.bpc,
+                  fixed(p.bpp16 / 16.0, 2).c_str(), fixed(p.psnr, 2).c_str(), p.psnr < 40.0 ? " (below 40)" : "");
+    }
+    std::printf("MEASURE %s psnr mean over %d finite of %zu frames: %s dB (target 40)\n", name.c_str(), finite,
+                psnr.size(), finite ? fixed(sum / finite, 2).c_str() : "inf");
+  }
+  return pass ? 0 : 1;
+}

@@ -1,0 +1,476 @@
+#include "udc_tb_run.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <fstream>
+#include <limits>
+#include <map>
+#include <random>
+#include <sstream>
+
+#include "udc_tb_check.h"
+#include "udc_tb_env.h"
+
+namespace udc_tb {
+
+namespace {
+
+constexpr size_t kMaxMessages = 12;
+constexpr int kResetCycles = 8;
+constexpr int kDeriveTimeout = 20000;
+constexpr long kProgressLimit = 200000;
+constexpr long kTailCycles = 3000;
+constexpr long kCycleLimit = 20000000;
+
+}  // namespace
+
+void RunReport::fail(const std::string& msg) {
+  if (failures.size() < kMaxMessages) failures.push_back(msg);
+}
+
+void RunReport::note(const std::string& msg) {
+  if (notes.size() < kMaxMessages) notes.push_back(msg);
+}
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+// CONFIGURATION THROUGH THE REGISTERS
+// Writes the pending registers, commits, waits for the derivation and checks
+// its status and derived registers against the model.
+bool program_config(Env& env, const udc::Config& cfg, const udc::ImplSupports& impl, RunReport& rep, int* latency) {
+  for (const RegWrite& w : config_writes(cfg)) {
+    const ApbResult r = env.apb_write(w.addr, w.data);
+    if (r.error) rep.fail("pslverr on a write of " + hex(w.addr));
+  }
+  env.apb_write(kRegCommit, 1);
+  uint32_t status = 0;
+  int polls = 0;
+  do {
+    status = env.apb_read(kRegStatus).data;
+    if (++polls > kDeriveTimeout) {
+      rep.fail("derivation still busy after " + std::to_string(kDeriveTimeout) + " status reads");
+      return false;
+    }
+  } while ((status & kCfgStateMask) == kCfgStateBusy);
+
+  udc::Derived drv;
+  const udc::Status expect = udc::derive(cfg, drv, impl);
+  const int code = static_cast<int>((status >> kStatusCodeShift) & 0xf);
+  if (code != static_cast<int>(expect)) {
+    rep.fail("status code " + std::to_string(code) + ", model expects " + std::to_string(static_cast<int>(expect)) +
+             " (" + udc::status_name(expect) + ")");
+    return false;
+  }
+  if (expect != udc::Status::Ok) return false;
+  if ((status & kCfgStateMask) != kCfgStateValid || !(status & kStatusReady)) {
+    rep.fail("valid derivation leaves STATUS " + hex(status));
+    return false;
+  }
+
+  const udc::DerivedRegs regs = udc::derived_registers(drv);
+  const std::pair<uint32_t, uint32_t> expected[] = {
+      {kRegDrvChunk, regs.chunk},   {kRegDrvRate, regs.rate},   {kRegDrvDelay, regs.delay},
+      {kRegDrvMux, regs.mux},       {kRegDrvLatency, regs.latency}, {kRegDrvBuffer, regs.buffer},
+      {kRegDrvLag, regs.lag},       {kRegDrvDeal, regs.deal},   {kRegDrvSlice, regs.slice}};
+  bool ok = true;
+  for (const auto& e : expected) {
+    const uint32_t got = env.apb_read(e.first).data;
+    if (got != e.second) {
+      rep.fail("derived register " + hex(e.first) + " reads " + hex(got) + ", model " + hex(e.second));
+      ok = false;
+    }
+    if (e.first == kRegDrvLatency && latency) *latency = static_cast<int>(got & 0xfff);
+  }
+  return ok;
+}
+
+namespace {
+
+struct FramePlan {
+  udc::Config cfg;        // set the frame takes
+  bool coded = false;     // an output frame is expected
+  bool aborted = false;   // reset before its output was complete
+  udc::Picture input;     // picture the stimulus carries
+  udc::Picture expected;  // after framing-error padding
+  int latency = -1;       // D read from the registers
+  size_t first_index = 0; // queue index of its first beat
+  bool opened = false;
+  bool has_fault = false;
+};
+
+class Runner {
+ public:
+  Runner(const RunSpec& run, const Settings& settings, Corpus& corpus, unsigned seed)
+      : run_(run), settings_(settings), corpus_(corpus), env_(settings.plusargs, seed), rng_(seed ^ 0x5a5a) {
+    rep_.label = run.label;
+  }
+
+  RunReport go();
+
+ private:
+  void plan_frames();
+  void push_frame(int f);
+  void open_ready_frames();
+  void do_actions();
+  void finish();
+  long expected_bytes() const;
+
+  const RunSpec& run_;
+  const Settings& settings_;
+  Corpus& corpus_;
+  Env env_;
+  std::mt19937 rng_;
+  RunReport rep_;
+  std::vector<FramePlan> plan_;
+  std::vector<bool> action_done_;
+  std::vector<int> cfg_latency_;
+  int next_open_ = 0;
+  bool line_started_ = false;
+  int reset_frame_ = -1;
+  int sva_seen_ = 0;
+  size_t out_base_ = 0;
+};
+
+// EXPECTED SETS AND PICTURES
+void Runner::plan_frames() {
+  plan_.resize(run_.frames.size());
+  cfg_latency_.assign(run_.configs.size(), -1);
+  bool have_ready = false;
+  udc::Config ready;
+  auto commit = [&](const udc::Config& c) {
+    udc::Derived drv;
+    if (udc::derive(c, drv, settings_.impl) == udc::Status::Ok) {
+      ready = c;
+      have_ready = true;
+    }
+  };
+  for (size_t f = 0; f < run_.frames.size(); ++f) {
+    const FrameSpec& fs = run_.frames[f];
+    bool after_reset = false;
+    for (const Action& a : run_.actions)
+      if (a.kind == Action::Reset && a.frame == static_cast<int>(f) - 1) after_reset = true;
+    if (after_reset) have_ready = false;
+    if (fs.commit_before) commit(run_.configs[static_cast<size_t>(fs.cfg)]);
+    FramePlan& p = plan_[f];
+    const udc::Config& stim = run_.configs[static_cast<size_t>(fs.cfg)];
+    p.cfg = have_ready ? ready : stim;
+    p.coded = have_ready && ready.enable;
+    const Image& img = corpus_.image(fs.image);
+    p.input = make_picture(img, stim.pic_width, stim.pic_height, stim.bpc);
+    const Fault& fault = fs.fault;
+    const int beats_per_line = stim.pic_width / kBeatPix;
+    p.has_fault = fault.kind != Fault::None;
+    switch (fault.kind) {
+      case Fault::None:
+      case Fault::ExtraLines: p.expected = p.input; break;
+      case Fault::ShortLine: p.expected = padded_picture(stim, p.input, fault.line, kBeatPix * fault.beats); break;
+      case Fault::LongLine: p.expected = padded_picture(stim, p.input, fault.line + 1, 0); break;
+      case Fault::EarlyUser:
+        p.expected = padded_picture(stim, p.input, fault.line, kBeatPix * std::min(fault.beats, beats_per_line));
+        break;
+    }
+    for (const Action& a : run_.actions)
+      if (a.kind == Action::Commit && a.frame == static_cast<int>(f)) commit(run_.configs[static_cast<size_t>(a.cfg)]);
+  }
+}
+
+// STIMULUS OF ONE FRAME
+void Runner::push_frame(int f) {
+  const FrameSpec& fs = run_.frames[static_cast<size_t>(f)];
+  const udc::Config& cfg = run_.configs[static_cast<size_t>(fs.cfg)];
+  FramePlan& p = plan_[static_cast<size_t>(f)];
+  p.first_index = env_.queue().size();
+  const int per_line = cfg.pic_width / kBeatPix;
+  const Fault& fault = fs.fault;
+  auto idle = [&](bool line_start) {
+    switch (run_.source.mode) {
+      case SourceSpec::Full: return 0;
+      case SourceSpec::Gap: return line_start && line_started_ ? run_.source.gap : 0;
+      case SourceSpec::Random:
+        return std::uniform_real_distribution<double>(0, 1)(rng_) < run_.source.prob
+                   ? std::uniform_int_distribution<int>(1, std::max(1, run_.source.max))(rng_)
+                   : 0;
+    }
+    return 0;
+  };
+  const int lines = cfg.pic_height + (fault.kind == Fault::ExtraLines ? fault.count : 0);
+  const uint32_t upper_mask = 0xfffu & ~((1u << cfg.bpc) - 1);
+  for (int y = 0; y < lines; ++y) {
+    int count = per_line;
+    if (fault.kind == Fault::ShortLine && y == fault.line) count = fault.beats;
+    if (fault.kind == Fault::LongLine && y == fault.line) count = per_line + fault.beats;
+    if (fault.kind == Fault::EarlyUser && y == fault.line) count = fault.beats;
+    for (int b = 0; b < count; ++b) {
+      InBeat beat;
+      beat.frame = f;
+      beat.line = y < cfg.pic_height ? y : -1;
+      beat.beat = b;
+      beat.user = y == 0 && b == 0;
+      beat.last = b == count - 1 && !(fault.kind == Fault::EarlyUser && y == fault.line);
+      beat.gated = beat.user;
+      beat.gap_before = idle(b == 0);
+      const int sy = std::min(y, cfg.pic_height - 1);
+      for (int px = 0; px < kBeatPix; ++px) {
+        const int sx = std::min(kBeatPix * b + px, cfg.pic_width - 1);
+        for (int c = 0; c < udc::kNumComp; ++c) {
+          // bits above bpc are ignored by the block, so they carry noise
+          const uint32_t noise = static_cast<uint32_t>(rng_()) & upper_mask;
+          beat.pix[static_cast<size_t>(px)][static_cast<size_t>(c)] =
+              static_cast<int>(p.input.at(sx, sy, c) | noise);
+        }
+      }
+      env_.push(beat);
+      line_started_ = true;
+    }
+    if (fault.kind == Fault::EarlyUser && y == fault.line) break;
+  }
+}
+
+// FRAME GATES AND COMMITS
+void Runner::open_ready_frames() {
+  while (next_open_ < static_cast<int>(plan_.size())) {
+    const int f = next_open_;
+    const FrameSpec& fs = run_.frames[static_cast<size_t>(f)];
+    if (fs.commit_before) {
+      // the previous frame must have taken its set before the next commit
+      if (f > 0 && reset_frame_ != f - 1 && env_.input_fire_cycle_of(plan_[static_cast<size_t>(f - 1)].first_index) < 0)
+        return;
+      int latency = -1;
+      program_config(env_, run_.configs[static_cast<size_t>(fs.cfg)], settings_.impl, rep_, &latency);
+      cfg_latency_[static_cast<size_t>(fs.cfg)] = latency;
+    }
+    env_.open_frame(f);
+    plan_[static_cast<size_t>(f)].opened = true;
+    ++next_open_;
+  }
+}
+
+void Runner::do_actions() {
+  for (size_t i = 0; i < run_.actions.size(); ++i) {
+    if (action_done_[i]) continue;
+    const Action& a = run_.actions[i];
+    if (a.frame >= static_cast<int>(plan_.size())) continue;
+    // trigger once the first beat of the chosen line is taken
+    const auto& q = env_.queue();
+    size_t at = plan_[static_cast<size_t>(a.frame)].first_index;
+    while (at < q.size() && !(q[at].frame == a.frame && q[at].line == a.line && q[at].beat == 0)) ++at;
+    if (at >= q.size() || env_.input_fire_cycle_of(at) < 0) continue;
+    action_done_[i] = true;
+    if (a.kind == Action::Commit) {
+      int latency = -1;
+      program_config(env_, run_.configs[static_cast<size_t>(a.cfg)], settings_.impl, rep_, &latency);
+      cfg_latency_[static_cast<size_t>(a.cfg)] = latency;
+      continue;
+    }
+
+    // reset in the middle of the traffic: everything in flight is dropped
+    env_.assert_reset();
+    env_.tick(kResetCycles);
+    env_.drop_pending();
+    env_.close_frames_from(a.frame + 1);
+    env_.clear_outputs();
+    out_base_ = 0;
+    for (int f = 0; f <= a.frame; ++f) plan_[static_cast<size_t>(f)].aborted = true;
+    env_.release_reset();
+    reset_frame_ = a.frame;
+    line_started_ = false;
+    next_open_ = a.frame + 1;
+    for (int f = a.frame + 1; f < static_cast<int>(plan_.size()); ++f) push_frame(f);
+  }
+}
+
+long Runner::expected_bytes() const {
+  long total = 0;
+  for (const FramePlan& p : plan_) {
+    if (!p.coded || p.aborted) continue;
+    udc::Derived drv;
+    udc::derive(p.cfg, drv, settings_.impl);
+    total += udc::kHeaderBytes + static_cast<long>(p.cfg.pic_height) * drv.m * drv.chunk_size;
+  }
+  return total;
+}
+
+// THE RUN
+RunReport Runner::go() {
+  try {
+    plan_frames();
+  } catch (const std::exception& err) {
+    rep_.fail(err.what());
+    return rep_;
+  }
+  action_done_.assign(run_.actions.size(), false);
+  env_.set_sink(run_.sink);
+  env_.reset(kResetCycles);
+  env_.tick(2);
+  // irq marks the first cycle of an unexpected event
+  const uint32_t watch = (kIrqUnderflow | kIrqOverflow) & ~run_.irq_required & ~run_.irq_allowed;
+  env_.apb_write(kRegIrqEnable, watch);
+  for (int f = 0; f < static_cast<int>(plan_.size()); ++f) push_frame(f);
+
+  long last_progress = env_.cycle();
+  size_t last_beats = 0;
+  size_t last_pos = 0;
+  long reached_at = -1;
+  long expected_total = expected_bytes();
+  int expected_for_reset = reset_frame_;
+  const long limit = kProgressLimit + 4L * run_.sink.stall;
+  try {
+    for (;;) {
+      open_ready_frames();
+      do_actions();
+      env_.tick();
+      if (env_.sva_errors() > sva_seen_) {
+        if (sva_seen_ == 0)
+          rep_.fail("RTL checker assertion failed at cycle " + std::to_string(env_.cycle() - 1) + " (see the log)");
+        sva_seen_ = env_.sva_errors();
+      }
+      if (env_.beats().size() != last_beats || env_.source_pos() != last_pos) {
+        last_beats = env_.beats().size();
+        last_pos = env_.source_pos();
+        last_progress = env_.cycle();
+      }
+      const long bytes = env_.out_bytes();
+      if (reset_frame_ != expected_for_reset) {
+        expected_total = expected_bytes();
+        expected_for_reset = reset_frame_;
+      }
+      const bool all_in = env_.source_idle() && next_open_ >= static_cast<int>(plan_.size());
+      if (all_in && bytes >= expected_total && reached_at < 0) reached_at = env_.cycle();
+      if (reached_at >= 0 && env_.cycle() - reached_at > kTailCycles) break;
+      if (env_.cycle() - last_progress > limit) {
+        rep_.fail("no progress for " + std::to_string(limit) + " cycles: " + std::to_string(env_.source_pos()) + " of " +
+                  std::to_string(env_.queue().size()) + " input beats taken, " + std::to_string(bytes) + " of " +
+                  std::to_string(expected_total) + " output bytes");
+        break;
+      }
+      if (env_.cycle() > kCycleLimit) {
+        rep_.fail("cycle limit reached");
+        break;
+      }
+    }
+  } catch (const std::exception& err) {
+    rep_.fail(std::string("harness: ") + err.what());
+  }
+  rep_.cycles = env_.cycle();
+  if (env_.power_up_errors())
+    rep_.note(std::to_string(env_.power_up_errors()) +
+              " checker assertions failed in the first evaluation, before any clock edge (random initial state)");
+  finish();
+  return rep_;
+}
+
+// CHECKS AFTER THE RUN
+void Runner::finish() {
+  for (const Violation& v : env_.violations()) rep_.fail("cycle " + std::to_string(v.cycle) + ": " + v.what);
+
+  // frames the output must hold, in order
+  std::vector<ExpectedFrame> expected;
+  for (size_t f = 0; f < plan_.size(); ++f) {
+    const FramePlan& p = plan_[f];
+    if (!p.coded || p.aborted) continue;
+    ExpectedFrame e;
+    e.index = static_cast<int>(f);
+    e.image = run_.frames[f].image;
+    e.cfg = p.cfg;
+    e.picture = p.expected;
+    e.has_fault = p.has_fault;
+    int cfg_index = run_.frames[f].cfg;
+    e.latency = cfg_latency_[static_cast<size_t>(cfg_index)];
+    if (e.latency < 0)
+      for (int c = cfg_index; c >= 0 && e.latency < 0; --c) e.latency = cfg_latency_[static_cast<size_t>(c)];
+    // acceptance cycle of every beat of the picture
+    const udc::Config& stim = run_.configs[static_cast<size_t>(run_.frames[f].cfg)];
+    const int per_line = stim.pic_width / kBeatPix;
+    e.accept.assign(static_cast<size_t>(stim.pic_height), std::vector<long>(static_cast<size_t>(per_line), -1));
+    const auto& q = env_.queue();
+    for (size_t i = p.first_index; i < q.size() && q[i].frame == static_cast<int>(f); ++i) {
+      if (q[i].line < 0 || q[i].beat >= per_line) continue;
+      e.accept[static_cast<size_t>(q[i].line)][static_cast<size_t>(q[i].beat)] = env_.accepted()[i];
+    }
+    expected.push_back(e);
+  }
+
+  // input span of every frame, for reproducing a failure
+  const auto& q = env_.queue();
+  for (size_t f = 0; f < plan_.size(); ++f) {
+    long first = -1;
+    long last = -1;
+    for (size_t i = plan_[f].first_index; i < q.size() && q[i].frame == static_cast<int>(f); ++i) {
+      if (env_.accepted()[i] < 0) continue;
+      if (first < 0) first = env_.accepted()[i];
+      last = env_.accepted()[i];
+    }
+    const udc::Config& c = plan_[f].cfg;
+    std::printf("  frame %zu (%s): %dx%d L %d bpc %d bpp16 %d, input taken in cycles %ld to %ld, %s\n", f,
+                run_.frames[f].image.c_str(), c.pic_width, c.pic_height, c.slice_width, c.bpc, c.bpp16, first, last,
+                plan_[f].aborted ? "aborted by reset" : plan_[f].coded ? "coded" : "dropped");
+  }
+
+  CheckOptions opt;
+  opt.check_latency = run_.check_latency;
+  opt.measure_latency = run_.check_latency || run_.measure_timeline;
+  opt.measure_psnr = run_.measure_psnr;
+  opt.impl = settings_.impl;
+  opt.out_dir = settings_.out_dir;
+  opt.ffmpeg = settings_.ffmpeg;
+  opt.tag = run_.label;
+  check_output(expected, env_.beats(), env_.rec(), env_.coded(), opt, rep_);
+
+  // timeline of the output, relative to the first input beat of the run
+  long origin = -1;
+  for (const FramePlan& p : plan_)
+    if (!p.aborted && origin < 0) origin = env_.input_fire_cycle_of(p.first_index);
+  uint64_t hash = 1469598103934665603ull;
+  for (const OutBeat& b : env_.beats()) {
+    const uint64_t items[3] = {static_cast<uint64_t>(b.cycle - origin), b.keep, b.last ? 1u : 0u};
+    for (uint64_t item : items) {
+      hash ^= item;
+      hash *= 1099511628211ull;
+    }
+  }
+  rep_.timeline_hash = hash;
+  if (run_.measure_timeline) {
+    std::string file = run_.label.empty() ? "timeline.txt" : "timeline_" + run_.label + ".txt";
+    std::replace(file.begin(), file.end(), '/', '_');
+    std::ofstream tl(settings_.out_dir + "/" + file);
+    for (const OutBeat& b : env_.beats()) tl << (b.cycle - origin) << (b.last ? " last" : "") << "\n";
+  }
+  rep_.timeline_beats = static_cast<long>(env_.beats().size());
+  rep_.stall_cycles = env_.stall_cycles();
+  if (run_.expect_stall >= 0 && rep_.stall_cycles != run_.expect_stall)
+    rep_.fail("input stalled for " + std::to_string(rep_.stall_cycles) + " cycles, expected " +
+              std::to_string(run_.expect_stall));
+
+  // sticky events and frame statistics
+  try {
+    const uint32_t irq = env_.apb_read(kRegIrqStatus).data;
+    uint32_t required = run_.irq_required;
+    uint32_t allowed = run_.irq_allowed | run_.irq_required | kIrqCfgDone | kIrqFrameDone | kIrqCfgError;
+    bool any_fault = false;
+    for (const FrameSpec& fs : run_.frames) any_fault = any_fault || fs.fault.kind != Fault::None;
+    if (any_fault) required |= kIrqFraming;
+    if (!expected.empty()) required |= kIrqFrameDone;
+    allowed |= required;
+    if ((irq & required) != required) rep_.fail("IRQ_STATUS " + hex(irq) + " misses required bits " + hex(required));
+    if (irq & ~allowed & 0x3fu)
+      rep_.fail("IRQ_STATUS " + hex(irq) + " has unexpected bits " + hex(irq & ~allowed) +
+                (env_.irq_first_cycle() >= 0 ? ", first raised by cycle " + std::to_string(env_.irq_first_cycle()) : ""));
+    if (!expected.empty()) check_statistics(env_, expected, rep_);
+  } catch (const std::exception& err) {
+    rep_.fail(std::string("harness: ") + err.what());
+  }
+}
+
+}  // namespace
+
+RunReport execute_run(const RunSpec& run, const Settings& settings, Corpus& corpus, unsigned seed) {
+  Runner runner(run, settings, corpus, seed);
+  return runner.go();
+}
+
+}  // namespace udc_tb

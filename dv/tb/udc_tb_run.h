@@ -1,0 +1,62 @@
+#pragma once
+
+#include <climits>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "udc_tb_case.h"
+#include "udc_tb_frames.h"
+
+namespace udc_tb {
+
+struct Settings {
+  std::string out_dir;
+  std::vector<std::string> plusargs;
+  std::string ffmpeg = "ffmpeg";
+  udc::ImplSupports impl;
+};
+
+struct PsnrFigure {
+  std::string image;
+  int bpc = 0;
+  int bpp16 = 0;
+  double psnr = 0;  // dB, infinity when lossless
+};
+
+struct RunReport {
+  std::string label;
+  std::vector<std::string> failures;
+  std::vector<std::string> notes;
+  int frames_checked = 0;
+  long groups_checked = 0;
+  long cycles = 0;
+  long stall_cycles = 0;
+  long latency_groups = 0;
+  long late_groups = 0;
+  long min_slack = LONG_MAX;
+  long max_latency = 0;
+  std::vector<int> latency_d;  // D of every coded frame
+  uint64_t timeline_hash = 0;
+  long timeline_beats = 0;
+  std::vector<PsnrFigure> psnr;
+  int model_match = 0;
+  int model_differ = 0;
+  std::string model_first_diff;
+  bool pass() const { return failures.empty(); }
+  void fail(const std::string& msg);
+  void note(const std::string& msg);
+};
+
+// A run of frames through the block and every check on its output
+RunReport execute_run(const RunSpec& run, const Settings& settings, Corpus& corpus, unsigned seed);
+
+// The named register, race and reset procedures
+std::vector<RunReport> run_procedure(const CaseSpec& spec, const Settings& settings, Corpus& corpus);
+
+// Helpers shared with the procedures
+std::string hex(uint32_t value);
+bool program_config(class Env& env, const udc::Config& cfg, const udc::ImplSupports& impl, RunReport& rep,
+                    int* latency = nullptr);
+
+}  // namespace udc_tb
