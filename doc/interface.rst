@@ -226,7 +226,7 @@ Configuration sets
 Software writes the pending registers (``CTRL`` to ``THRESH3``) and then writes
 1 to ``COMMIT``. The commit copies every pending register into the committed
 snapshot and starts the derivation on it, and ``CFG_STATE`` reads busy. The
-derivation takes a few hundred cycles. It ends valid, and the snapshot becomes
+derivation takes ``Tderive`` cycles (see below). It ends valid, and the snapshot becomes
 the ready set that the next start of frame will take, or it ends with the
 first failing status code, and the older ready set, if any, stays ready.
 Pending registers can be written at any time and never touch the snapshot or
@@ -263,6 +263,48 @@ W1C clear and a new event on the same bit   the bit stays set
 a frame's last packet and a start of        the start of frame may take the
 frame that waits for a free set             freed set in the next cycle
 ==========================================  ====================================
+
+Timing of configuration events
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cycles are counted at the ports. A register write, including a write of 1 to
+``COMMIT``, takes effect in the cycle after its APB access phase, which is the
+first cycle in which the register holds the new value. A read returns the
+value its register holds in the cycle of the read's setup phase. A start of
+frame takes effect in the cycle in which its ``tuser`` beat is accepted
+(``s_axis_tvalid`` and ``s_axis_tready`` high).
+
+A derivation ends in cycle ``E = A + Tderive``, where ``A`` is the access
+phase of its commit. A configuration that fails one of codes 1 to 7 ends
+earlier, at ``A + Tcheck``. From cycle ``E + 1`` on:
+
+* ``STATUS`` shows the new ``CFG_STATE``, ``CODE`` and ``READY``, and the
+  derived registers hold the new values, so a read whose setup phase is in
+  ``E + 1`` or later returns them;
+* a valid result is the ready set;
+* ``IRQ_STATUS`` shows ``CFG_DONE`` or ``CFG_ERROR``, and ``irq`` is high
+  when that bit is enabled.
+
+===========  ======  ================================================
+Constant     Cycles  Derivation
+===========  ======  ================================================
+``Tderive``  425     the configuration passes codes 1 to 7
+``Tcheck``   23      the configuration fails one of codes 1 to 7
+===========  ======  ================================================
+
+In the table above, a request meets the end of a derivation when it takes
+effect in ``E``. A commit whose access phase is in ``E - 1`` therefore
+discards the ending derivation, and the new derivation ends in
+``E - 1 + Tderive``. A commit whose access phase is in ``E`` does not: the
+ending derivation is published and the new one starts, so from ``E + 1``
+``CFG_STATE`` reads busy while ``CODE``, ``READY`` and the derived registers
+show the derivation that ended. A commit never changes the ready set itself,
+so a start of frame in the cycle of a commit takes the set that was ready
+before. A start of frame accepted in ``E`` or earlier takes the set that was
+ready before, and one accepted in ``E + 1`` or later takes the new set. A
+write of 1 to ``CFG_DONE`` or ``CFG_ERROR`` whose access phase is in ``E``
+meets the new event and leaves the bit set, and one whose access phase is in
+``E + 1`` clears it.
 
 Interrupt
 ---------

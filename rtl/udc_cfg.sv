@@ -2,45 +2,46 @@
 module udc_cfg
   import udc_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                               clk,
+    input  logic                               rst_n,
     // APB4
-    input  logic                            psel,
-    input  logic                            penable,
-    input  logic                            pwrite,
-    input  logic          [     11:0]       paddr,
-    input  logic          [     31:0]       pwdata,
-    input  logic          [      3:0]       pstrb,
+    input  logic                               psel,
+    input  logic                               penable,
+    input  logic                               pwrite,
+    input  logic          [        11:0]       paddr,
+    input  logic          [        31:0]       pwdata,
+    input  logic          [         3:0]       pstrb,
     // verilator lint_off UNUSEDSIGNAL
-    input  logic          [      2:0]       pprot,
+    input  logic          [         2:0]       pprot,
     // verilator lint_on UNUSEDSIGNAL
-    output logic          [     31:0]       prdata,
-    output logic                            pready,
-    output logic                            pslverr,
+    output logic          [        31:0]       prdata,
+    output logic                               pready,
+    output logic                               pslverr,
     // active sets
-    output udc_cfg_sets_t                   cfg_sets,
-    output logic                            cfg_ife_start_ok,
-    output logic                            cfg_ife_start_drop,
-    output logic                            cfg_ife_set_id,
-    input  logic                            ife_cfg_start,
-    output logic                            cfg_pkt_frame_valid,
-    output logic                            cfg_pkt_frame_set,
-    input  logic                            pkt_cfg_frame_done,
-    input  logic                            pkt_cfg_frame_set,
+    output udc_cfg_sets_t                      cfg_sets,
+    output logic                               cfg_ife_start_ok,
+    output logic                               cfg_ife_start_drop,
+    output logic                               cfg_ife_set_id,
+    output logic          [LatencyW-1:0]       cfg_ife_start_latency,
+    input  logic                               ife_cfg_start,
+    output logic                               cfg_pkt_frame_valid,
+    output logic                               cfg_pkt_frame_set,
+    input  logic                               pkt_cfg_frame_done,
+    input  logic                               pkt_cfg_frame_set,
     // status unit
-    output logic                            cfg_stat_done,
-    output logic                            cfg_stat_error,
-    output logic                            cfg_stat_irq_enable_we,
-    output logic          [      5:0]       cfg_stat_irq_enable_wdata,
-    output logic                            cfg_stat_irq_clear_we,
-    output logic          [      5:0]       cfg_stat_irq_clear_mask,
-    input  logic          [      5:0]       stat_cfg_irq_status,
-    input  logic          [      5:0]       stat_cfg_irq_enable,
-    input  logic          [     31:0]       stat_cfg_frame_count,
-    input  logic          [     31:0]       stat_cfg_frame_bytes,
-    input  logic          [     31:0]       stat_cfg_frame_bits,
-    input  logic          [     31:0]       stat_cfg_frame_stuff,
-    input  logic          [NumQp-1:0][31:0] stat_cfg_qp_hist
+    output logic                               cfg_stat_done,
+    output logic                               cfg_stat_error,
+    output logic                               cfg_stat_irq_enable_we,
+    output logic          [         5:0]       cfg_stat_irq_enable_wdata,
+    output logic                               cfg_stat_irq_clear_we,
+    output logic          [         5:0]       cfg_stat_irq_clear_mask,
+    input  logic          [         5:0]       stat_cfg_irq_status,
+    input  logic          [         5:0]       stat_cfg_irq_enable,
+    input  logic          [        31:0]       stat_cfg_frame_count,
+    input  logic          [        31:0]       stat_cfg_frame_bytes,
+    input  logic          [        31:0]       stat_cfg_frame_bits,
+    input  logic          [        31:0]       stat_cfg_frame_stuff,
+    input  logic          [   NumQp-1:0][31:0] stat_cfg_qp_hist
 );
 
   udc_cfg_t             regs_snapshot;
@@ -57,8 +58,6 @@ module udc_cfg
   logic                 next_set_q;
   logic                 frame_valid_q;
   logic                 frame_set_q;
-  logic                 stat_done_q;
-  logic                 stat_error_q;
   logic                 publish;
   logic                 publish_valid;
 
@@ -108,36 +107,34 @@ module udc_cfg
   );
 
   // DERIVATION STATUS
-  // A commit in the cycle a derivation ends discards that derivation.
-  assign publish = derive_done && !regs_commit;
-  assign publish_valid = publish && (derive_code == StatusOk);
+  // A commit takes effect in the cycle after regs_commit. One whose
+  // regs_commit falls in the cycle before derive_done restarts the engine, so
+  // that derivation never ends. One whose regs_commit meets derive_done leaves
+  // the ending derivation published and CFG_STATE busy with the new one.
+  assign publish = derive_done;
+  assign publish_valid = derive_done && (derive_code == StatusOk);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= CfgNone;
-      code_q  <= StatusOk;
     end else if (regs_commit || publish) begin
-      if (regs_commit) begin
-        state_q <= CfgBusy;
-      end else begin
-        state_q <= publish_valid ? CfgValid : CfgError;
-        code_q  <= derive_code;
-      end
+      if (regs_commit) state_q <= CfgBusy;
+      else state_q <= publish_valid ? CfgValid : CfgError;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stat_done_q  <= 1'b0;
-      stat_error_q <= 1'b0;
-    end else begin
-      stat_done_q  <= publish_valid;
-      stat_error_q <= publish && !publish_valid;
+      code_q <= StatusOk;
+    end else if (publish) begin
+      code_q <= derive_code;
     end
   end
 
-  assign cfg_stat_done  = stat_done_q;
-  assign cfg_stat_error = stat_error_q;
+  // The events leave with the status update, so STATUS, IRQ_STATUS and irq
+  // change in the same cycle.
+  assign cfg_stat_done  = publish_valid;
+  assign cfg_stat_error = publish && !publish_valid;
 
   // READY SET
   always_ff @(posedge clk or negedge rst_n) begin
@@ -206,6 +203,7 @@ module udc_cfg
   assign cfg_ife_start_ok = start_ok;
   assign cfg_ife_start_drop = !ready_valid_q || !ready_q.enable;
   assign cfg_ife_set_id = start_set;
+  assign cfg_ife_start_latency = ready_q.latency;
   assign cfg_pkt_frame_valid = frame_valid_q;
   assign cfg_pkt_frame_set = frame_set_q;
 

@@ -82,9 +82,9 @@ module udc_cfg_derive
     StepMuxDelayBias,
     StepMuxDelay,
     StepReserveSlots,
-    StepSliceMinMul,
-    StepSliceMinReserve,
-    StepSliceMinCheck,
+    StepFitMul,
+    StepFitReserve,
+    StepFitCheck,
     StepDealMul,
     StepDealDiv,
     StepDeal,
@@ -166,7 +166,7 @@ module udc_cfg_derive
     logic [LatencyW-1:0]                   latency;
     logic signed [LagW-1:0]                lag;
     logic                                  pic_rem;        // pic_height not a multiple
-    logic                                  forced_fail;    // Smin > rq or Ns x Smin > SB - X
+    logic                                  forced_fail;    // groups at QPmax do not fit
     logic                                  drain_fail;     // no usable Drb
   } work_t;
 
@@ -198,6 +198,9 @@ module udc_cfg_derive
   logic        [          BpcSeW-1:0] unit_se;
   logic        [          BpcSeW-1:0] format_se;
   logic                               unsupported;
+  logic                               one_col;
+  logic        [     SliceGroupW-1:0] budget_groups;  // Ns, or G with two or more columns
+  logic        [      SliceBitsW-1:0] budget_bits;  // SB, or B with two or more columns
 
   assign width = regs_snapshot.slice_width;
   assign height = regs_snapshot.slice_height;
@@ -221,6 +224,11 @@ module udc_cfg_derive
 
   assign unsupported = (regs_snapshot.chroma != Chroma444) || regs_snapshot.ich_en ||
       regs_snapshot.bp_en;
+
+  // Groups at QPmax must fit the slice with one column and every line with more.
+  assign one_col = (work_q.slice_cols == ColsW'(1));
+  assign budget_groups = one_col ? work_q.slice_groups : SliceGroupW'(work_q.groups);
+  assign budget_bits = one_col ? work_q.slice_bits : SliceBitsW'(chunk_bits);
 
   // RANGE CHECKS
   // Codes 1 to 7. The third multiple of the width comes from the adder.
@@ -317,10 +325,9 @@ module udc_cfg_derive
       StepMuxDelay: step_op = step_entry(OpDiv, MuxSpanW, 1'b0, tmp_q, AccW'(MinUnitBits));
       StepReserveSlots:
       step_op = step_entry(OpDiv, ReserveW, 1'b1, AccW'(work_q.reserve), AccW'(work_q.rate_quot));
-      StepSliceMinMul:
-      step_op = step_entry(OpMul, SminW, 1'b0, AccW'(smin), AccW'(work_q.slice_groups));
-      StepSliceMinReserve: step_op = step_entry(OpAdd, 1, 1'b0, tmp_q, AccW'(work_q.reserve));
-      StepSliceMinCheck: step_op = step_entry(OpSub, 1, 1'b1, AccW'(work_q.slice_bits), tmp_q);
+      StepFitMul: step_op = step_entry(OpMul, SminW, 1'b0, AccW'(smin), AccW'(budget_groups));
+      StepFitReserve: step_op = step_entry(OpAdd, 1, 1'b0, tmp_q, AccW'(work_q.reserve));
+      StepFitCheck: step_op = step_entry(OpSub, 1, 1'b1, AccW'(budget_bits), tmp_q);
       StepDealMul: step_op = step_entry(OpMul, ColsLessW, 1'b0, AccW'(cols_less), AccW'(width));
       StepDealDiv: step_op = step_entry(OpDiv, DealProdW, 1'b1, tmp_q, AccW'(work_q.slice_cols));
       StepDeal: step_op = step_entry(OpAdd, 1, 1'b0, tmp_q, AccW'(DealMargin));
@@ -457,13 +464,13 @@ module udc_cfg_derive
     end
   end
 
-  // Without a budget Drb stays 0, and without K no buffer or thresholds exist.
+  // Every configuration that passes the range checks runs every step, so the
+  // derivation length is fixed. A failed budget leaves Drb at 0 and a failed K
+  // leaves BS and the thresholds at 0 rather than skipping their steps.
   always_comb begin
     step_after = step_e'(step_q + 6'd1);
     case (step_q)
       StepCheck: if (range_code != StatusOk) step_after = StepDone;
-      StepBudgetGap: if (sum_neg) step_after = StepRemoval;
-      StepRemoval: if (removal_bad) step_after = StepDelaySum;
       StepThresh: if (thresh_idx_q != ThreshIdxW'(NumThresholds - 1)) step_after = StepThresh;
       default: ;
     endcase
@@ -552,19 +559,19 @@ module udc_cfg_derive
       StepReserve: work_d.reserve = result[ReserveW-1:0];
       StepMuxDelay: work_d.mux_delay = result[MuxDelayW-1:0];
       StepReserveSlots: work_d.reserve_slots = result[SlotsW-1:0];
-      StepSliceMinCheck: if (sum_neg) work_d.forced_fail = 1'b1;
+      StepFitCheck: if (sum_neg) work_d.forced_fail = 1'b1;
       StepDeal: work_d.deal_limit = result[DealLimitW-1:0];
       StepBudgetGap: work_d.drain_fail = sum_neg;
       StepDrainDiv: work_d.drain_quot = quot_q[DrainQuotW-1:0];
       StepDrain: begin
-        if (sum_neg) work_d.drain_fail = 1'b1;
+        if (sum_neg || work_q.drain_fail) work_d.drain_fail = 1'b1;
         else work_d.drain_delay = result[DelayW-1:0];
       end
       StepRemoval: begin
         work_d.removal_delay = result[DelayW-1:0];
         if (removal_bad) work_d.drain_fail = 1'b1;
       end
-      StepBuffer: work_d.buffer_size = result[BufferW-1:0];
+      StepBuffer: if (!work_q.drain_fail) work_d.buffer_size = result[BufferW-1:0];
       StepBufferCheck: if (sum_neg) work_d.drain_fail = 1'b1;
       StepSliceCheck: if (!sum_neg) work_d.drain_fail = 1'b1;
       StepThresh: work_d.thresh[thresh_idx_q] = result[ThreshShift+:BufferW];
@@ -602,8 +609,8 @@ module udc_cfg_derive
         tmp2_q <= '0;
       end else begin
         case (step_q)
-          StepTripleWidth, StepRateProd, StepMuxSpan, StepMuxDelayBias, StepSliceMinMul,
-              StepSliceMinReserve, StepDealMul, StepDealDiv,
+          StepTripleWidth, StepRateProd, StepMuxSpan, StepMuxDelayBias, StepFitMul,
+              StepFitReserve, StepDealMul, StepDealDiv,
               StepBudgetBase, StepBudgetDeal, StepPeriodBase, StepPeriod, StepDrainRemMin,
               StepSpan, StepDelayDiv, StepDelayGroups, StepGapMul, StepLatencyGap,
               StepLatencyDeal, StepLagSlots, StepLagMul, StepLagReserve, StepLagInterleave,

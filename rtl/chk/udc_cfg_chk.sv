@@ -26,9 +26,11 @@ module udc_cfg_chk
     input logic                             stat_error,
     input logic                             regs_commit,
     input logic                             derive_done,
+    input udc_status_e                      derive_code,
     input udc_cfg_state_e                   state,
     input udc_status_e                      code,
     input logic                             ready_valid,
+    input udc_cfg_t                         ready_set,
     input logic           [SliceWidthW-1:0] ready_slice_width,
     input logic           [SliceGroupW-1:0] ready_slice_groups,
     input logic           [   ReserveW-1:0] ready_mux_reserve,
@@ -39,94 +41,145 @@ module udc_cfg_chk
     input logic signed    [       LagW-1:0] ready_lag
 );
 
-  // Longest derivation from the commit to the end, in cycles.
-  localparam int unsigned DeriveMaxCycles = 425;
+  // Derivation length from the access phase of the commit to derive_done, in
+  // cycles, for a configuration that passes the range checks and for one that
+  // fails them.
+  localparam int unsigned DeriveCycles = 425;
+  localparam int unsigned DeriveRangeCycles = 23;
   localparam int unsigned CycleCountW = 10;
   localparam int unsigned LatencyBase = 128;
 
+  // RESET SEEN
+  // Checker only: state before the first reset is random in simulation, so
+  // every property waits until reset has been asserted once.
+  logic reset_seen_q;
+  logic checking;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign checking = rst_n && reset_seen_q;
+
   // APB4
   apb_ready_access_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  assert property (@(posedge clk) disable iff (!checking) pready |-> psel && penable)
   else $error("pready outside an access phase");
 
   apb_error_ready_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  assert property (@(posedge clk) disable iff (!checking) pslverr |-> pready)
   else $error("pslverr without pready");
 
   apb_setup_access_a :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
+  assert property (@(posedge clk) disable iff (!checking) psel && !penable |=> psel && penable)
   else $error("setup phase not followed by an access phase");
 
   apb_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !(penable && pready) |=> $stable(
+  assert property (@(posedge clk) disable iff (!checking) psel && !(penable && pready) |=> $stable(
       {paddr, pwrite, pwdata, pstrb}
   ))
   else $error("address or data changed during a transfer");
 
   apb_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !pready)
+  assert property (@(posedge clk) disable iff (!reset_seen_q) !rst_n |-> !pready)
   else $error("pready high in reset");
 
   // ACTIVE SETS
   for (genvar s = 0; s < 2; s++) begin : g_set
     set_stable_a :
-    assert property (@(posedge clk) disable iff (!rst_n) set_busy[s] |=> $stable(cfg_sets[s]))
+    assert property (@(posedge clk) disable iff (!checking) set_busy[s] |=> $stable(cfg_sets[s]))
     else $error("active set %0d changed while busy", s);
   end
 
   start_excl_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(start_ok && start_drop))
+  assert property (@(posedge clk) disable iff (!checking) !(start_ok && start_drop))
   else $error("start ok and drop together");
 
   start_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n) start_ok |-> !set_busy[set_id])
+  assert property (@(posedge clk) disable iff (!checking) start_ok |-> !set_busy[set_id])
   else $error("offered set is busy");
 
   start_ok_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ife_cfg_start |-> start_ok)
+  assert property (@(posedge clk) disable iff (!checking) ife_cfg_start |-> start_ok)
   else $error("start of frame without start_ok");
 
   frame_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ife_cfg_start |=> frame_valid && (frame_set == $past(
       set_id
   )) && set_busy[frame_set])
   else $error("bound frame not announced");
 
   frame_valid_a :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_valid |-> $past(ife_cfg_start))
+  assert property (@(posedge clk) disable iff (!checking) frame_valid |-> $past(ife_cfg_start))
   else $error("frame announced without a start");
 
   frame_done_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       pkt_cfg_frame_done |-> set_busy[pkt_cfg_frame_set])
   else $error("frame done for a free set");
 
   // DERIVATION
   stat_excl_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(stat_done && stat_error))
+  assert property (@(posedge clk) disable iff (!checking) !(stat_done && stat_error))
   else $error("derivation reported valid and error");
 
-  stat_after_done_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (stat_done || stat_error) |-> $past(
-      derive_done && !regs_commit
+  stat_event_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      (stat_done == (derive_done && (derive_code == StatusOk))) &&
+      (stat_error == (derive_done && (derive_code != StatusOk))))
+  else $error("derivation event does not match the ending derivation");
+
+  commit_busy_a :
+  assert property (@(posedge clk) disable iff (!checking) regs_commit |=> state == CfgBusy)
+  else $error("commit did not make the configuration busy");
+
+  publish_state_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      derive_done && !regs_commit |=> state == ((code == StatusOk) ? CfgValid : CfgError))
+  else $error("ending derivation not published");
+
+  publish_code_a :
+  assert property (@(posedge clk) disable iff (!checking) derive_done |=> code == $past(
+      derive_code
   ))
-  else $error("derivation status without an ending derivation");
+  else $error("status code is not the one of the ending derivation");
+
+  code_held_a :
+  assert property (@(posedge clk) disable iff (!checking) !derive_done |=> $stable(code))
+  else $error("status code changed without an ending derivation");
+
+  ready_publish_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      derive_done && (derive_code == StatusOk) |=> ready_valid)
+  else $error("valid derivation did not make its set ready");
+
+  ready_held_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      !(derive_done && (derive_code == StatusOk)) |=> $stable(
+      ready_set
+  ) && $stable(
+      ready_valid
+  ))
+  else $error("ready set changed without a valid derivation");
 
   state_code_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       !(((state == CfgValid) && (code != StatusOk)) || ((state == CfgError) && (code == StatusOk))))
   else $error("status code disagrees with the configuration state");
 
   ready_set_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ready_valid |-> (32'(ready_latency) <= 2 * 32'(ready_slice_width) + LatencyBase) &&
       (ready_removal_delay != '0) && (ready_buffer_size >= BufferW'(ready_mux_reserve)) &&
       (SliceGroupW'(ready_drain_delay) < ready_slice_groups) && (ready_lag >= 0))
   else $error("ready set breaks a validation rule");
 
-  // Cycles since the last commit while the derivation runs.
+  // Cycles since the access phase of the last commit while the derivation runs.
   logic [CycleCountW-1:0] busy_cycles_q;
+  logic                   range_fail;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,20 +190,32 @@ module udc_cfg_chk
     end
   end
 
+  assign range_fail = (derive_code >= StatusSliceWidth) && (derive_code <= StatusBpp);
+
   derive_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (state == CfgBusy) |-> (busy_cycles_q <= CycleCountW'(DeriveMaxCycles)))
-  else $error("derivation longer than %0d cycles", DeriveMaxCycles);
+  assert property (@(posedge clk) disable iff (!checking)
+      (state == CfgBusy) |-> (busy_cycles_q <= CycleCountW'(DeriveCycles)))
+  else $error("derivation longer than %0d cycles", DeriveCycles);
+
+  derive_length_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      derive_done |-> (state == CfgBusy) &&
+      (busy_cycles_q == CycleCountW'(range_fail ? DeriveRangeCycles : DeriveCycles)))
+  else $error("derivation ended after %0d cycles", busy_cycles_q);
 
   // COVERAGE
   commit_at_done_c :
-  cover property (@(posedge clk) disable iff (!rst_n) regs_commit && derive_done);
+  cover property (@(posedge clk) disable iff (!checking) regs_commit && derive_done);
+
+  commit_before_done_c :
+  cover property (@(posedge clk) disable iff (!checking)
+      regs_commit && (state == CfgBusy) && (busy_cycles_q == CycleCountW'(DeriveCycles - 1)));
 
   start_at_done_c :
-  cover property (@(posedge clk) disable iff (!rst_n) ife_cfg_start && derive_done);
+  cover property (@(posedge clk) disable iff (!checking) ife_cfg_start && derive_done);
 
   both_busy_c :
-  cover property (@(posedge clk) disable iff (!rst_n) &set_busy);
+  cover property (@(posedge clk) disable iff (!checking) &set_busy);
 
 endmodule
 
@@ -179,9 +244,11 @@ bind udc_cfg udc_cfg_chk u_cfg_chk (
     .stat_error         (cfg_stat_error),
     .regs_commit        (regs_commit),
     .derive_done        (derive_done),
+    .derive_code        (derive_code),
     .state              (state_q),
     .code               (code_q),
     .ready_valid        (ready_valid_q),
+    .ready_set          (ready_q),
     .ready_slice_width  (ready_q.slice_width),
     .ready_slice_groups (ready_q.slice_groups),
     .ready_mux_reserve  (ready_q.mux_reserve),
