@@ -26,16 +26,21 @@ module udc_rc
 );
 
   // LOCAL TYPES
-  // Headroom terms are compared with at most three group sizes of 112 bits, so they are
-  // saturated to SatW bits and summed in HeadW bits without changing any comparison.
-  localparam int unsigned SatW = 12;
-  localparam int unsigned HeadW = 14;
-  localparam int unsigned SmaxW = 7;  // midpoint group, up to 112 bits
+  // Headroom terms are compared after adding three steps of E(n), one of which can start a
+  // line, and subtracting two group sizes. Saturating them to SatW bits, past the largest step
+  // sum, and summing in HeadW bits changes no comparison.
+  localparam int unsigned SatW = 15;
+  localparam int unsigned HeadW = 16;
+  localparam int unsigned SmaxW = 7;  // midpoint group, up to 118 bits
+  localparam int unsigned IncW = 14;  // E(n) - E(n - 1), up to a chunk and a group
   localparam int unsigned RingDepth = 4;  // groups between a QP request and its size
   localparam int unsigned RingW = $clog2(RingDepth);
   localparam int unsigned CountW = 2;  // groups of the slice so far, saturating at 3
   localparam int unsigned IdxW = $clog2(QpTableEntries);
   localparam int unsigned PairW = RateQW + 1;
+  localparam int unsigned IncPairW = IncW + 1;
+  localparam int unsigned ChromaSets = 4;  // chroma_lines values
+  localparam int unsigned SingleCol = 1;
   localparam int unsigned LumaMidBits = 4;  // flag, '10' and '0'
   localparam int unsigned SubUnitPad = 10;
 
@@ -53,15 +58,19 @@ module udc_rc
   localparam rc_head_t SatMax = rc_head_t'((1 << (SatW - 1)) - 1);
   localparam rc_head_t SatMin = -rc_head_t'(1 << (SatW - 1));
 
-  // Values that follow a configuration set.
+  // Values that follow a configuration set. With one column E(n) = SB - X - Z(n) over the
+  // slice. With more, E(n) ends every line l at (l + 1) x B - X, so a line start steps E by
+  // B - Z(line) plus its first group, from E(-1) = -X.
   typedef struct packed {
     logic [QpTableEntries-1:0][QpW-1:0] table_norm;  // min(qp_table, QPmax)
     logic [QpTableEntries-1:0][QpW-1:0] table_first;  // with the first-line offset
-    logic [NumThresholds-1:0] start_flags;  // BS >= T(i)
-    rc_bits_t room_start;  // SBX - Z(-1)
-    rc_bits_t room_start_last;  // last slice row of an odd 4:2:0 picture
+    logic [NumThresholds-1:0] start_flags;  // 0 >= T(i)
+    logic multi_col;
+    rc_bits_t room_start;  // E(-1)
+    rc_bits_t room_start_last;  // last slice row of an odd 4:2:0 picture, one column
     rc_head_t room_start_sat;
     rc_head_t room_start_last_sat;
+    logic [ChromaSets-1:0][IncW-1:0] line_step;  // by the line's chroma components
     logic single_row;
   } rc_derived_t;
 
@@ -70,13 +79,11 @@ module udc_rc
   // and the state after each size for the QP request three groups later.
   typedef struct packed {
     rc_bits_t cap;
-    rc_bits_t buffer_left;   // BS - cap(n)
     rc_bits_t rate_sum;      // R(n)
-    rc_bits_t room;          // SBX - Z(n)
+    rc_bits_t room;          // E(n)
     rc_bits_t removal;       // R(n - K)
     rc_head_t rate_margin;   // R(n) - R(n - K)
-    rc_head_t room_margin;   // SBX - Z(n) - R(n - K)
-    rc_bits_t removal_fill;  // F(n) when C(n) = R(n - K)
+    rc_head_t room_margin;   // E(n) - R(n - K)
     logic     removal_over;  // R(n - K) > cap(n)
   } rc_record_t;
 
@@ -84,7 +91,7 @@ module udc_rc
   typedef struct packed {
     logic [NumThresholds-1:0] flags;       // F(n) >= T(i)
     rc_head_t                 rate_slack;  // R(n) - C(n)
-    rc_head_t                 room_slack;  // SBX - Z(n) - C(n)
+    rc_head_t                 room_slack;  // E(n) - C(n)
   } rc_result_t;
 
   // FUNCTIONS
@@ -226,6 +233,12 @@ module udc_rc
     logic        [SliceGroupW+4:0] odd_lines;
     logic        [       GroupW:0] sub_units;
     logic        [     GroupW+4:0] extra_units;
+    rc_bits_t                      line_bits;
+    rc_bits_t                      luma_floor;
+    rc_bits_t                      unit_floor;
+    rc_bits_t                      line_floor;
+    rc_bits_t                      first_size;
+    udc_gtag_t                     first_tag;
     for (int i = 0; i < QpTableEntries; i++) begin
       result.table_norm[i] = (cfg.qp_table[i] > cfg.qp_max) ? cfg.qp_max : cfg.qp_table[i];
       shifted = (QpW + 2)'(signed'({1'b0, result.table_norm[i]})) +
@@ -239,8 +252,9 @@ module udc_rc
       end
     end
     for (int i = 0; i < NumThresholds; i++) begin
-      result.start_flags[i] = (cfg.buffer_size >= cfg.thresh[i]);
+      result.start_flags[i] = (cfg.thresh[i] == '0);
     end
+    result.multi_col = (cfg.slice_cols != 3'(SingleCol));
 
     // Z(-1), the QPmax midpoint bits of the whole slice: 7 per group and 10 per chroma
     // unit pair or subsampled unit, written as shifts and adds.
@@ -253,11 +267,15 @@ module udc_rc
       slice_floor = (groups_total << 3) + (groups_total << 2) + (odd_lines << 2) + odd_lines;
       default: slice_floor = (groups_total << 4) + groups_total;
     endcase
-    sub_units = (GroupW + 1)'(cfg.groups) + (GroupW + 1)'(1);
+    sub_units   = (GroupW + 1)'(cfg.groups) + (GroupW + 1)'(1);
     extra_units = (GroupW + 5)'(sub_units >> 1);
-    result.room_start = rc_bits_t'(cfg.slice_bits) - rc_bits_t'(cfg.mux_reserve) -
-        rc_bits_t'(slice_floor);
-    if (cfg.chroma == Chroma420 && cfg.pic_height[0]) begin
+    if (result.multi_col) begin
+      result.room_start = -rc_bits_t'(cfg.mux_reserve);
+    end else begin
+      result.room_start = rc_bits_t'(cfg.slice_bits) - rc_bits_t'(cfg.mux_reserve) -
+          rc_bits_t'(slice_floor);
+    end
+    if (!result.multi_col && cfg.chroma == Chroma420 && cfg.pic_height[0]) begin
       result.room_start_last = result.room_start - (rc_bits_t'(extra_units) << 3) -
           (rc_bits_t'(extra_units) << 1);
     end else begin
@@ -265,6 +283,25 @@ module udc_rc
     end
     result.room_start_sat = saturate(result.room_start);
     result.room_start_last_sat = saturate(result.room_start_last);
+
+    // Line start steps, B - Z(line) and the first group. Validation keeps B - Z(line) at X or
+    // more with several columns, so the step is positive and within a chunk and a group.
+    line_bits = rc_bits_t'(cfg.chunk_size) << 3;
+    luma_floor = (rc_bits_t'(cfg.groups) << 3) - rc_bits_t'(cfg.groups);
+    unit_floor = (rc_bits_t'(extra_units) << 3) + (rc_bits_t'(extra_units) << 1);
+    for (int comps = 0; comps < ChromaSets; comps++) begin
+      first_tag              = '0;
+      first_tag.line_first   = 1'b1;
+      first_tag.line_last    = (cfg.groups == GroupW'(1));
+      first_tag.chroma_lines = 2'(comps);
+      first_size             = rc_bits_t'(smax_at_qpmax(units_of(cfg.chroma, first_tag)));
+      if (cfg.chroma == Chroma444) begin
+        line_floor = (rc_bits_t'(cfg.groups) << 4) + rc_bits_t'(cfg.groups);
+      end else begin
+        line_floor = luma_floor + (comps[0] ? unit_floor : '0) + (comps[1] ? unit_floor : '0);
+      end
+      result.line_step[comps] = IncW'(line_bits - line_floor + first_size);
+    end
     result.single_row = (cfg.pic_height == PicHeightW'(cfg.slice_height));
     return result;
   endfunction
@@ -329,6 +366,8 @@ module udc_rc
   units_e                                    req_units;
   smax_row_t                                 req_smax;
   logic        [         SmaxW-1:0]          req_qpmax_size;
+  logic                                      req_line_step;
+  logic        [          IncW-1:0]          req_room_inc;
   logic        [        RateQW-1:0]          req_rate;
   rc_bits_t                                  req_rate_sum;
   rc_bits_t                                  req_removal;
@@ -349,16 +388,16 @@ module udc_rc
   rc_head_t                                  room_start_sat_q;
   logic        [        RateQW-1:0]          rate1_q;
   logic        [         PairW-1:0]          rate_pair_q;
-  logic        [         SmaxW-1:0]          qpmax_size1_q;
-  logic        [           SmaxW:0]          qpmax_pair_q;
+  logic        [          IncW-1:0]          room_inc1_q;
+  logic        [      IncPairW-1:0]          room_inc_pair_q;
   rc_head_t                                  rate_margin1;
   rc_head_t                                  rate_margin2;
   rc_head_t                                  room_margin1;
   rc_head_t                                  room_margin2;
   logic        [        RateQW-1:0]          rate1;
   logic        [         PairW-1:0]          rate_pair;
-  logic        [         SmaxW-1:0]          qpmax_size1;
-  logic        [           SmaxW:0]          qpmax_pair;
+  logic        [          IncW-1:0]          room_inc1;
+  logic        [      IncPairW-1:0]          room_inc_pair;
 
   rc_result_t  [     RingDepth-1:0]          result_q;
   rc_result_t                                prior_result;
@@ -438,19 +477,22 @@ module udc_rc
   assign req_units = units_of(req_cfg.chroma, pred_rc_qp_req_tag);
   assign req_smax = smax_lookup(req_cfg.bpc, req_units);
   assign req_qpmax_size = smax_at_qpmax(req_units);
+  assign req_line_step = req_derived.multi_col && pred_rc_qp_req_tag.line_first;
+  assign req_room_inc = req_line_step ? req_derived.line_step[pred_rc_qp_req_tag.chroma_lines] :
+      IncW'(req_qpmax_size);
   assign req_rate = req_first ? req_cfg.rate_q : cur_rate;
   assign req_rate_sum = req_first ? rc_bits_t'(req_cfg.rate_q) : rc_bits_t'(cur_sum);
   assign req_removal = lag_on_now ? rc_bits_t'(lag_sum) : '0;
 
   assign room_start_now = last_row_now ? req_derived.room_start_last : req_derived.room_start;
   assign room_prev = req_first ? room_start_now : room_q;
-  assign room_now = room_prev + rc_bits_t'(req_qpmax_size);
-  assign cap_diff = req_rate_sum - room_prev - rc_bits_t'(req_qpmax_size);
+  assign room_now = room_prev + rc_bits_t'(req_room_inc);
+  assign cap_diff = req_rate_sum - room_prev - rc_bits_t'(req_room_inc);
   assign cap_now = (cap_diff <= 0) ? req_rate_sum : room_now;
   assign room_start_sat = last_row_now ? req_derived.room_start_last_sat :
       req_derived.room_start_sat;
   assign rate_margin_now = saturate(req_rate_sum - req_removal);
-  assign room_margin_now = saturate(room_prev + rc_bits_t'(req_qpmax_size) - req_removal);
+  assign room_margin_now = saturate(room_prev + rc_bits_t'(req_room_inc) - req_removal);
 
   // History of groups n - 1 and n - 2; none before the first group of a slice
   assign rate_margin1 = req_first ? '0 : rate_margin1_q;
@@ -459,8 +501,8 @@ module udc_rc
   assign room_margin2 = req_first ? room_start_sat : room_margin2_q;
   assign rate1 = req_first ? '0 : rate1_q;
   assign rate_pair = req_first ? '0 : rate_pair_q;
-  assign qpmax_size1 = req_first ? '0 : qpmax_size1_q;
-  assign qpmax_pair = req_first ? '0 : qpmax_pair_q;
+  assign room_inc1 = req_first ? '0 : room_inc1_q;
+  assign room_inc_pair = req_first ? '0 : room_inc_pair_q;
 
   // State after group n - 3
   always_comb begin
@@ -477,13 +519,13 @@ module udc_rc
   assign smax_before_last = index_below_two ? '0 : (q1_valid_q ? smax_last_q : smax_prev_q);
   assign head_rate_c = prior_result.rate_slack + rc_head_t'(rate_pair) + rc_head_t'(req_rate) -
       rc_head_t'(smax_before_last);
-  assign head_room_c = prior_result.room_slack + rc_head_t'(qpmax_pair) +
-      rc_head_t'(req_qpmax_size) - rc_head_t'(smax_before_last);
+  assign head_room_c = prior_result.room_slack + rc_head_t'(room_inc_pair) +
+      rc_head_t'(req_room_inc) - rc_head_t'(smax_before_last);
   assign head_rate_2 = rate_margin2 + rc_head_t'(rate1) + rc_head_t'(req_rate);
-  assign head_room_2 = room_margin2 + rc_head_t'(qpmax_size1) + rc_head_t'(req_qpmax_size);
+  assign head_room_2 = room_margin2 + rc_head_t'(room_inc1) + rc_head_t'(req_room_inc);
   assign head_2 = head_min(head_rate_2, head_room_2);
   assign head_rate_1 = rate_margin1 + rc_head_t'(req_rate);
-  assign head_room_1 = room_margin1 + rc_head_t'(req_qpmax_size);
+  assign head_room_1 = room_margin1 + rc_head_t'(req_room_inc);
 
   always_comb begin
     for (int qp = 0; qp < NumQp; qp++) begin
@@ -525,8 +567,8 @@ module udc_rc
       room_margin2_q   <= '0;
       rate1_q          <= '0;
       rate_pair_q      <= '0;
-      qpmax_size1_q    <= '0;
-      qpmax_pair_q     <= '0;
+      room_inc1_q      <= '0;
+      room_inc_pair_q  <= '0;
     end else if (req_accept) begin
       group_count_q  <= (group_count_now == CountW'(3)) ? group_count_now :
           group_count_now + CountW'(1);
@@ -540,8 +582,8 @@ module udc_rc
       room_margin2_q <= room_margin1;
       rate1_q <= req_rate;
       rate_pair_q <= PairW'(rate1) + PairW'(req_rate);
-      qpmax_size1_q <= req_qpmax_size;
-      qpmax_pair_q <= (SmaxW + 1)'(qpmax_size1) + (SmaxW + 1)'(req_qpmax_size);
+      room_inc1_q <= req_room_inc;
+      room_inc_pair_q <= IncPairW'(room_inc1) + IncPairW'(req_room_inc);
       if (req_first) begin
         slice_set_q      <= pred_rc_qp_req_tag.set_id;
         lines_after_q    <= lines_after_now;
@@ -561,7 +603,6 @@ module udc_rc
 
   // REQUEST STAGE 1
   logic                  q1_first_q;
-  logic                  q1_set_q;
   logic      [RingW-1:0] q1_ptr_q;
   smax_row_t             q1_smax_q;
   logic      [NumQp-1:0] q1_fit_q;
@@ -589,7 +630,6 @@ module udc_rc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q1_first_q       <= 1'b0;
-      q1_set_q         <= 1'b0;
       q1_ptr_q         <= '0;
       q1_smax_q        <= '0;
       q1_fit_q         <= '0;
@@ -607,7 +647,6 @@ module udc_rc
       q1_room_margin_q <= '0;
     end else if (req_accept) begin
       q1_first_q       <= req_first;
-      q1_set_q         <= pred_rc_qp_req_tag.set_id;
       q1_ptr_q         <= req_ptr_q;
       q1_smax_q        <= req_smax;
       q1_fit_q         <= fit_now;
@@ -685,23 +724,16 @@ module udc_rc
   end
 
   // Record of group n for its size
-  /* verilator lint_off UNUSEDSIGNAL */
-  udc_cfg_t                   q1_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
   rc_record_t                 record_now;
   rc_record_t [RingDepth-1:0] record_q;
 
-  assign q1_cfg = cfg_sets[q1_set_q];
-
   always_comb begin
     record_now.cap          = q1_cap_q;
-    record_now.buffer_left  = rc_bits_t'(q1_cfg.buffer_size) - q1_cap_q;
     record_now.rate_sum     = q1_rate_sum_q;
     record_now.room         = q1_room_q;
     record_now.removal      = q1_removal_q;
     record_now.rate_margin  = q1_rate_margin_q;
     record_now.room_margin  = q1_room_margin_q;
-    record_now.removal_fill = record_now.buffer_left + q1_removal_q;
     record_now.removal_over = (q1_removal_q > q1_cap_q);
   end
 
@@ -714,48 +746,62 @@ module udc_rc
   end
 
   // SIZE STAGE
-  logic                    size_first;
+  // Every term is taken against C(n - 1) from registers first, so the size arrives at one add.
+  logic                           size_first;
   /* verilator lint_off UNUSEDSIGNAL */
-  udc_cfg_t                size_cfg;
+  udc_cfg_t                       size_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [ RingW-1:0] size_ptr_q;
-  rc_record_t              size_record;
-  rc_bits_t                c_q;
-  rc_bits_t                c_prev;
-  rc_bits_t                c_sum;
-  rc_bits_t                stuff_diff;
-  logic                    stuff_take;
-  logic       [StuffW-1:0] stuff_now;
-  rc_bits_t                c_next;
-  logic                    over_now;
-  rc_bits_t                fill_now;
-  rc_result_t              result_now;
+  logic       [NumThresholds-1:0] size_zero_flags;
+  logic       [        RingW-1:0] size_ptr_q;
+  rc_record_t                     size_record;
+  rc_bits_t                       c_q;
+  rc_bits_t                       c_prev;
+  rc_bits_t                       fill_base;
+  rc_bits_t                       stuff_base;
+  rc_bits_t                       cap_base;
+  rc_bits_t                       rate_base;
+  rc_bits_t                       room_base;
+  rc_bits_t                       c_sum;
+  rc_bits_t                       fill_now;
+  rc_bits_t                       stuff_diff;
+  logic                           stuff_take;
+  logic       [       StuffW-1:0] stuff_now;
+  rc_bits_t                       c_next;
+  logic                           over_now;
+  rc_result_t                     result_now;
 
   assign size_first = pred_rc_size_tag.slice_first;
   assign size_cfg = cfg_sets[pred_rc_size_tag.set_id];
+  assign size_zero_flags = derived_q[pred_rc_size_tag.set_id].start_flags;
   assign size_record = record_q[size_ptr_q];
 
   assign c_prev = size_first ? '0 : c_q;
+  assign fill_base = c_prev - size_record.removal;
+  assign stuff_base = size_record.removal - c_prev;
+  assign cap_base = size_record.cap - c_prev;
+  assign rate_base = size_record.rate_sum - c_prev;
+  assign room_base = size_record.room - c_prev;
+
   assign c_sum = c_prev + rc_bits_t'(pred_rc_size);
-  assign stuff_diff = size_record.removal - c_sum;
+  assign fill_now = fill_base + rc_bits_t'(pred_rc_size);  // F(n) before stuffing
+  assign stuff_diff = stuff_base - rc_bits_t'(pred_rc_size);
   assign stuff_take = (stuff_diff > 0);
   assign stuff_now = stuff_take ? StuffW'(stuff_diff) : '0;
   assign c_next = stuff_take ? size_record.removal : c_sum;
-  assign over_now = stuff_take ? size_record.removal_over : (c_sum > size_record.cap);
+  assign over_now = stuff_take ? size_record.removal_over : (cap_base < rc_bits_t'(pred_rc_size));
 
-  // F(n) = BS - cap(n) + C(n) against every threshold
-  assign fill_now = stuff_take ? size_record.removal_fill : c_sum + size_record.buffer_left;
-
+  // F(n) = C(n) - R(n - K) against every threshold. A stuffed group has F(n) = 0, which only
+  // the zero thresholds pass, and its unstuffed fill is negative and passes none.
   always_comb begin
     for (int i = 0; i < NumThresholds; i++) begin
-      result_now.flags[i] = (fill_now >= rc_bits_t'(size_cfg.thresh[i]));
+      result_now.flags[i] = size_zero_flags[i] || (fill_now >= rc_bits_t'(size_cfg.thresh[i]));
     end
     if (stuff_take) begin
       result_now.rate_slack = size_record.rate_margin;
       result_now.room_slack = size_record.room_margin;
     end else begin
-      result_now.rate_slack = saturate(size_record.rate_sum - c_sum);
-      result_now.room_slack = saturate(size_record.room - c_sum);
+      result_now.rate_slack = saturate(rate_base - rc_bits_t'(pred_rc_size));
+      result_now.room_slack = saturate(room_base - rc_bits_t'(pred_rc_size));
     end
   end
 

@@ -26,13 +26,30 @@ module udc_rc_chk
   localparam int unsigned TagDepth = 8;
   localparam int unsigned TagPtrW = $clog2(TagDepth);
   localparam int unsigned StableW = 2;
+  localparam int unsigned MaxOpen = 2;  // groups n - 2 and n - 1 at the request of group n
+  localparam int unsigned RingDepth = 4;
+  localparam int unsigned ByteShift = 3;
+  localparam int unsigned SingleCol = 1;
+
+  // RESET SEEN
+  // Flops start random, so no property is evaluated before the first reset. The initial
+  // value serves simulation only, and nothing in the design relies on it.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
 
   // SHADOW STATE
   logic          [  CountW-1:0]              req_count_q;
   logic          [  CountW-1:0]              size_count_q;
-  logic          [  CountW-1:0]              slice_index_q;
-  logic          [  CountW-1:0]              req_index;
-  logic          [  CountW-1:0]              size_need;
+  logic          [  CountW-1:0]              req_count_prev_q;
+  logic          [  CountW-1:0]              open_now;  // requested groups without a size
+  logic          [  CountW-1:0]              open_before;  // the same against last cycle's requests
   logic                                      started_q;
   logic                                      slice_set_q;
   logic          [   LineW-1:0]              last_line_q;
@@ -45,19 +62,31 @@ module udc_rc_chk
   logic          [     QpW-1:0]              qp_max_q2;
   logic          [  RateQW-1:0]              stuff_limit_q;
   logic                                      in_order;
+  /* verilator lint_off UNUSEDSIGNAL */
+  udc_cfg_t                                  size_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed   [     RcW-1:0]              line_budget;
+  logic signed   [     RcW-1:0]              slice_budget;
 
-  assign req_index = pred_rc_qp_req_tag.slice_first ? '0 : slice_index_q;
-  assign size_need = req_count_q - CountW'(2);
+  // The counters wrap, so only their differences are compared.
+  assign open_now = req_count_q - size_count_q;
+  assign open_before = req_count_prev_q - size_count_q;
   assign in_order = (pred_rc_qp_req_tag.line == last_line_q &&
                      pred_rc_qp_req_tag.group == last_group_q + GroupW'(1)) ||
       (pred_rc_qp_req_tag.line_first && last_line_last_q &&
        pred_rc_qp_req_tag.line == last_line_q + LineW'(1));
 
+  // Line and slice budgets of the group in the size stage
+  assign size_cfg = cfg_sets[pred_rc_size_tag.set_id];
+  assign line_budget = ((RcW'(pred_rc_size_tag.line) + RcW'(1)) * RcW'(size_cfg.chunk_size) <<
+                        ByteShift) - RcW'(size_cfg.mux_reserve);
+  assign slice_budget = RcW'(size_cfg.slice_bits) - RcW'(size_cfg.mux_reserve);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_count_q      <= '0;
+      req_count_prev_q <= '0;
       size_count_q     <= '0;
-      slice_index_q    <= '0;
       started_q        <= 1'b0;
       slice_set_q      <= 1'b0;
       last_line_q      <= '0;
@@ -65,9 +94,9 @@ module udc_rc_chk
       last_line_last_q <= 1'b0;
       tags_q           <= '0;
     end else begin
+      req_count_prev_q <= req_count_q;
       if (pred_rc_qp_req_valid) begin
         req_count_q <= req_count_q + CountW'(1);
-        slice_index_q <= req_index + CountW'(1);
         started_q <= 1'b1;
         last_line_q <= pred_rc_qp_req_tag.line;
         last_group_q <= pred_rc_qp_req_tag.group;
@@ -117,130 +146,139 @@ module udc_rc_chk
 
   // REQUEST CONTRACT
   first_request_starts_slice_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pred_rc_qp_req_valid && !started_q |-> pred_rc_qp_req_tag.slice_first)
   else $error("first request after reset is not the first group of a slice");
 
   request_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pred_rc_qp_req_valid && started_q && !pred_rc_qp_req_tag.slice_first |-> in_order)
   else $error("QP requests out of group order");
 
   request_set_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pred_rc_qp_req_valid && !pred_rc_qp_req_tag.slice_first |->
       pred_rc_qp_req_tag.set_id == slice_set_q)
   else $error("set changed inside a slice");
 
   request_after_first_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pred_rc_qp_req_valid && pred_rc_qp_req_tag.slice_first |=> !pred_rc_qp_req_valid)
   else $error("request in the cycle after the first group of a slice");
 
   request_set_settled_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pred_rc_qp_req_valid |-> stable_q[pred_rc_qp_req_tag.set_id] == '1)
   else $error("set written less than three cycles before a request");
 
   // The rule holds across slice boundaries too, which bounds the groups in flight to three.
   size_before_request_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pred_rc_qp_req_valid && req_count_q >= CountW'(3) |-> size_count_q >= size_need)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pred_rc_qp_req_valid |-> open_now <= CountW'(MaxOpen))
   else $error("size of group n - 3 missing at the request of group n");
 
   // SIZE CONTRACT
   size_after_answer_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pred_rc_size_valid |-> size_count_q < $past(
-      req_count_q
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pred_rc_size_valid |-> open_before != '0 && open_before < CountW'(TagDepth))
   else $error("size before its QP request was two cycles old");
 
   size_tag_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pred_rc_size_valid |-> pred_rc_size_tag == tags_q[size_count_q[TagPtrW-1:0]])
   else $error("size tag does not match the requested group");
 
   ring_depth_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pred_rc_qp_req_valid |-> req_count_q - size_count_q < CountW'(4))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pred_rc_qp_req_valid |-> open_now < CountW'(RingDepth))
   else $error("more than four groups between QP request and size");
 
   // ANSWERS
   qp_latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pred_rc_qp_req_valid |-> ##RcQpLatency rc_pred_qp_valid)
   else $error("QP answer late");
 
   qp_unrequested_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rc_pred_qp_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rc_pred_qp_valid |-> $past(
       pred_rc_qp_req_valid, RcQpLatency
   ))
   else $error("QP answer without a request");
 
   qp_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rc_pred_qp_valid |-> rc_pred_qp <= qp_max_q2)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rc_pred_qp_valid |-> rc_pred_qp <= qp_max_q2)
   else $error("QP above QPmax");
 
   stuff_latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pred_rc_size_valid |-> ##RcStuffLatency rc_ec_stuff_valid)
   else $error("stuffing count late");
 
   stuff_unrequested_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rc_ec_stuff_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rc_ec_stuff_valid |-> $past(
       pred_rc_size_valid, RcStuffLatency
   ))
   else $error("stuffing count without a size");
 
   stuff_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       rc_ec_stuff_valid |-> RateQW'(rc_ec_stuff) <= stuff_limit_q)
   else $error("stuffing above the group rate");
 
   // BUFFER BOUNDS
   rate_position_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pred_rc_qp_req_valid && !pred_rc_qp_req_tag.slice_first |->
       cur_group == pred_rc_qp_req_tag.group)
   else $error("rate sequence out of step with the groups");
 
   cap_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pred_rc_size_valid |-> c_next <= size_cap)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) pred_rc_size_valid |-> c_next <= size_cap)
   else $error("C(n) %0d above cap(n) %0d", c_next, size_cap);
 
   removal_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pred_rc_size_valid |-> c_next >= size_removal)
   else $error("C(n) below R(n - K)");
 
+  line_budget_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pred_rc_size_valid && pred_rc_size_tag.line_last && size_cfg.slice_cols > 3'(SingleCol) |->
+      c_next <= line_budget)
+  else $error("C(n) %0d above (l + 1) x B - X = %0d at a line end", c_next, line_budget);
+
+  slice_budget_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pred_rc_size_valid && pred_rc_size_tag.slice_last |-> c_next <= slice_budget)
+  else $error("C(n) %0d above SB - X = %0d at the end of the slice", c_next, slice_budget);
+
   no_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !rc_stat_overflow)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !rc_stat_overflow)
   else $error("virtual buffer overflow");
 
   valid_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !$isunknown(
       {rc_pred_qp_valid, rc_ec_stuff_valid, rc_stat_overflow}
   ))
   else $error("rate controller valid unknown");
 
   // COVERAGE
   stuffing_c :
-  cover property (@(posedge clk) disable iff (!rst_n) rc_ec_stuff_valid && rc_ec_stuff != '0);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rc_ec_stuff_valid && rc_ec_stuff != '0);
 
   tight_size_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      pred_rc_qp_req_valid && req_count_q >= CountW'(3) && size_count_q == size_need &&
-      $past(
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pred_rc_qp_req_valid && open_now == CountW'(MaxOpen) && $past(
       pred_rc_size_valid
   ));
 
   back_to_back_c :
-  cover property (@(posedge clk) disable iff (!rst_n) pred_rc_qp_req_valid && $past(
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) pred_rc_qp_req_valid && $past(
       pred_rc_qp_req_valid
   ));
 
   qp_max_c :
-  cover property (@(posedge clk) disable iff (!rst_n) rc_pred_qp_valid && rc_pred_qp == qp_max_q2);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rc_pred_qp_valid && rc_pred_qp == qp_max_q2);
 
 endmodule
 
