@@ -32,6 +32,19 @@ module udc_ec_chk
   localparam int unsigned MaxBits = 64;
   localparam int unsigned MaxWords = 4;
 
+  // RESET SEEN
+  // Flops start random, so no property is evaluated before the first reset. The initial
+  // value serves simulation only, and nothing in the design relies on it.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
   // GROUPS IN FLIGHT
   logic [Depth-1:0][ SizeW-1:0] size_q;
   logic [Depth-1:0][StuffW-1:0] stuff_q;
@@ -104,32 +117,35 @@ module udc_ec_chk
 
   // INPUT CONTRACT
   format_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pred_ec_group_valid |-> cfg_sets[pred_ec_group.tag.set_id].chroma == Chroma444 &&
       pred_ec_group.unit_present == '1)
   else $error("group of a format the entropy coder does not code");
 
   stuff_pairing_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pred_ec_group_valid |=> rc_ec_stuff_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pred_ec_group_valid |=> rc_ec_stuff_valid)
   else $error("stuffing count missing one cycle after its group");
 
   stuff_unpaired_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rc_ec_stuff_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rc_ec_stuff_valid |-> $past(
       pred_ec_group_valid
   ))
   else $error("stuffing count without a group");
 
   in_flight_a :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight < PtrW'(Depth - 1))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      in_flight < PtrW'(Depth - 1))
   else $error("too many groups in the entropy coder");
 
   // PIPELINE
   skid_a :
-  assert property (@(posedge clk) disable iff (!rst_n) e1_valid_q && e2_valid_q |-> e2_take)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      e1_valid_q && e2_valid_q |-> e2_take)
   else $error("group arrived while the previous one waited for a slice-end word");
 
   substream_bits_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       e1_valid_q |-> ss_len_now[0] <= SsLenW'(MaxBits) && ss_len_now[1] <= SsLenW'(MaxBits) &&
       ss_len_now[2] <= SsLenW'(MaxBits))
   else $error("substream bits of one group above the packer width");
@@ -137,32 +153,34 @@ module udc_ec_chk
   // WORDS
   for (genvar s = 0; s < NumSubstreams; s++) begin : gen_words
     word_count_a :
-    assert property (@(posedge clk) disable iff (!rst_n) ec_smux_count[s] <= 3'(MaxWords))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+        ec_smux_count[s] <= 3'(MaxWords))
     else $error("more than four words in a cycle");
 
     word_last_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         ec_smux_word_last[s] |-> ec_smux_count[s] != '0)
     else $error("slice end flag without a word");
 
     // Another substream's deferred word can hold the closing lengths for one cycle.
     word_last_close_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         ec_smux_word_last[s] && !ec_smux_len_valid |=> ec_smux_len_valid &&
         ec_smux_len.tag.slice_last)
     else $error("slice end flag before the slice's last group");
 
     word_last_group_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         ec_smux_word_last[s] && ec_smux_len_valid |-> ec_smux_len.tag.slice_last)
     else $error("slice end flag with a group inside the slice");
 
     words_a :
-    assert property (@(posedge clk) disable iff (!rst_n) ec_smux_len_valid |-> words_match[s])
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+        ec_smux_len_valid |-> words_match[s])
     else $error("words of the substream do not cover its bits");
 
     flush_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         ec_smux_len_valid && ec_smux_len.tag.slice_last && bits_total[s] != '0 |->
         ec_smux_word_last[s] || $past(
         ec_smux_word_last[s]
@@ -171,44 +189,46 @@ module udc_ec_chk
   end
 
   no_orphan_word_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       (|ec_smux_count) && !ec_smux_len_valid |=> ec_smux_len_valid &&
       ec_smux_len.tag.slice_last && (|ec_smux_word_last))
   else $error("words without a group");
 
   // LENGTHS
   length_sum_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       ec_smux_len_valid |-> len_sum == (SizeW + 2)'(size_q[len_ptr_q]) +
       (SizeW + 2)'(stuff_q[len_ptr_q]))
   else $error("group length differs from S(n) plus stuffing");
 
   stat_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       ec_smux_len_valid |-> ec_stat_valid && ec_stat_group.bits == size_q[len_ptr_q] &&
       ec_stat_group.stuff == stuff_q[len_ptr_q] &&
       ec_stat_group.set_id == ec_smux_len.tag.set_id)
   else $error("group statistics disagree with the group");
 
   stat_only_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ec_stat_valid |-> ec_smux_len_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      ec_stat_valid |-> ec_smux_len_valid)
   else $error("statistics without a group");
 
   valid_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !$isunknown(
       {ec_smux_count, ec_smux_word_last, ec_smux_len_valid, ec_stat_valid}
   ))
   else $error("entropy coder valid unknown");
 
   // COVERAGE
   four_words_c :
-  cover property (@(posedge clk) disable iff (!rst_n) ec_smux_count[0] == 3'(MaxWords));
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      ec_smux_count[0] == 3'(MaxWords));
 
   deferred_word_c :
-  cover property (@(posedge clk) disable iff (!rst_n) e2_valid_q && !e2_take);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) e2_valid_q && !e2_take);
 
   slice_end_c :
-  cover property (@(posedge clk) disable iff (!rst_n) |ec_smux_word_last);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) |ec_smux_word_last);
 
 endmodule
 

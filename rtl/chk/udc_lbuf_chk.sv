@@ -38,6 +38,19 @@ module udc_lbuf_chk
 
   localparam int unsigned MaxPop = 2;
 
+  // RESET SEEN
+  // Flops start random, so no property is evaluated before the first reset. The initial
+  // value serves simulation only, and nothing in the design relies on it.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
   udc_cfg_t write_cfg;
 
   assign write_cfg = cfg_sets[pred_lbuf_wr_tag.set_id];
@@ -48,28 +61,30 @@ module udc_lbuf_chk
 
   // WINDOW TIMING
   window_latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     ife_lbuf_group_valid |-> ##LbufLatency lbuf_pred_above_valid)
   else $error("line-above window not two cycles after the group");
 
   window_only_a :
-  assert property (@(posedge clk) disable iff (!rst_n) lbuf_pred_above_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    lbuf_pred_above_valid |-> $past(
       ife_lbuf_group_valid, LbufLatency
   ))
   else $error("line-above window without a group");
 
   // QUEUE
   queue_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q <= QueueCountW'(QueueDepth))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    queue_count_q <= QueueCountW'(QueueDepth))
   else $error("line-above queue over its depth");
 
   queue_underflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     queue_pop <= queue_count_q && queue_pop <= QueueCountW'(MaxPop))
   else $error("line-above queue popped below empty");
 
   queue_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     queue_push && !slice_start_d1 |-> queue_count_q - queue_pop < QueueCountW'(QueueDepth))
   else $error("line-above queue pushed when full");
 
@@ -86,39 +101,42 @@ module udc_lbuf_chk
   end
 
   window_words_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     window_valid_q1 && !first_line_q1 |-> window_pick_q1[AboveWindow-1] != '0 &&
     (window_pick_q1[AboveWindow-1] >> (int'(queue_count_q) * WordPix)) == '0)
   else $error("line-above word not yet fetched when the window is formed");
 
   // READER
   reader_lag_a :
-  assert property (@(posedge clk) disable iff (!rst_n) reader_lag_d != LineSeqW'(2))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    reader_lag_d != LineSeqW'(2))
   else $error("reader two lines behind the writer");
 
   one_fetch_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fetch_forward_d && fetch_ram_d))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    !(fetch_forward_d && fetch_ram_d))
   else $error("forward and RAM fetch in one cycle");
 
   port_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fetch_ram_d && wb_valid_q))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    !(fetch_ram_d && wb_valid_q))
   else $error("RAM read and write in one cycle");
 
   // WRITER
   write_mask_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_lbuf_wr_valid |-> pred_lbuf_wr_comp == '1)
   else $error("partial write: the 4:2:0 field merge is not built");
 
   write_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_lbuf_wr_valid |->
     int'(pred_lbuf_wr_tag.group) * GroupPix + int'(pred_lbuf_wr_tag.last_pix) <
     int'(write_cfg.slice_width))
   else $error("write beyond the slice width");
 
   write_back_once_a :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_valid_q |=> !wb_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) wb_valid_q |=> !wb_valid_q)
   else $error("two words finished in consecutive cycles");
 
   // LINE RAM ORDER
@@ -154,26 +172,27 @@ module udc_lbuf_chk
   end
 
   read_after_write_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     fetch_ram_d |-> written_line_q[reader_word_q] == reader_line_q)
   else $error("line RAM word read before the line it belongs to wrote it");
 
   write_after_read_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     wb_valid_q && !wb_first_line_q |-> fetched_q[wb_word_q])
   else $error("line RAM word overwritten before the line below fetched it");
 
   forward_match_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     fetch_forward_d |-> wb_valid_q && wb_word_q == reader_word_q && wb_line_q == reader_line_q)
   else $error("forwarded word is not the one being written");
 
   // COVERAGE
   forward_c :
-  cover property (@(posedge clk) disable iff (!rst_n) fetch_forward_d);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) fetch_forward_d);
 
   full_queue_c :
-  cover property (@(posedge clk) disable iff (!rst_n) queue_count_q == QueueCountW'(QueueDepth));
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    queue_count_q == QueueCountW'(QueueDepth));
 
 endmodule
 

@@ -34,6 +34,19 @@ module udc_pkt_chk
   localparam int unsigned PacketBytesW = 16;
   localparam int unsigned FrameBytesW = 32;
 
+  // RESET SEEN
+  // Flops start random, so no property is evaluated before the first reset. The initial
+  // value serves simulation only, and nothing in the design relies on it.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
   // LINK RULES
   udc_handshake_chk #(
       .Width(OutDataW + OutBytes + 2)
@@ -46,27 +59,29 @@ module udc_pkt_chk
   );
 
   valid_low_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid)
+  assert property (@(posedge clk) disable iff (!reset_seen_q) !rst_n |-> !m_axis_tvalid)
   else $error("m_axis_tvalid high in reset");
 
   keep_contiguous_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       m_axis_tvalid |-> (m_axis_tkeep != '0) && ((m_axis_tkeep & (m_axis_tkeep + 1'b1)) == '0))
   else $error("tkeep is not a run of low bytes");
 
   keep_full_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       m_axis_tvalid && !m_axis_tlast |-> m_axis_tkeep == '1)
   else $error("partial beat before the end of a packet");
 
   // TAKES
   for (genvar col = 0; col < NumCores; col++) begin : gen_take
     take_le_count_a :
-    assert property (@(posedge clk) disable iff (!rst_n) pkt_rbuf_take[col] <= rbuf_pkt_count[col])
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+        pkt_rbuf_take[col] <= rbuf_pkt_count[col])
     else $error("column %0d: take above count", col);
 
     count_range_a :
-    assert property (@(posedge clk) disable iff (!rst_n) rbuf_pkt_count[col] <= 4'(OutBytes))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+        rbuf_pkt_count[col] <= 4'(OutBytes))
     else $error("column %0d: count above a beat", col);
   end
 
@@ -79,47 +94,49 @@ module udc_pkt_chk
   end
 
   take_beat_a :
-  assert property (@(posedge clk) disable iff (!rst_n) take_sum <= 6'(OutBytes))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) take_sum <= 6'(OutBytes))
   else $error("more than a beat taken in one cycle");
 
   take_in_lines_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       (take_sum != '0) |-> (phase_q == 2'(PhaseLines)))
   else $error("bytes taken outside the line packets");
 
   // QUEUES
   fill_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) fill <= 3'(OutDepth))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) fill <= 3'(OutDepth))
   else $error("more beats in flight than output slots");
 
   fill_matches_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       fill == 3'(lanes_valid_q) + 3'(out_valid_q[0]) + 3'(out_valid_q[1]) + 3'(out_valid_q[2]))
   else $error("credit count disagrees with the beats in flight");
 
   out_packed_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       (!out_valid_q[1] || out_valid_q[0]) && (!out_valid_q[2] || out_valid_q[1]))
   else $error("output queue has a hole");
 
   queue_packed_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !queue_valid_q[1] || queue_valid_q[0])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      !queue_valid_q[1] || queue_valid_q[0])
   else $error("frame queue has a hole");
 
   // A beat spans at most two chunks only because a chunk is at least a beat.
   bound_set_shape_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       cfg_pkt_frame_valid |-> (cfg_sets[cfg_pkt_frame_set].chunk_size >= ChunkW'(OutBytes)) &&
       (cfg_sets[cfg_pkt_frame_set].slice_cols inside {[3'd1 : 3'(NumCores)]}) &&
       (cfg_sets[cfg_pkt_frame_set].pic_height != '0))
   else $error("frame bound with a geometry the packetizer cannot frame");
 
   queue_no_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_pkt_frame_valid |-> !queue_valid_q[1])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      cfg_pkt_frame_valid |-> !queue_valid_q[1])
   else $error("frame bound while two frames wait");
 
   line_state_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       (phase_q == 2'(PhaseLines)) |-> (lines_left_q != '0) && (chunk_left_q != '0))
   else $error("line position out of range");
 
@@ -206,62 +223,66 @@ module udc_pkt_chk
   end
 
   beat_in_frame_a :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> link_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      m_axis_tvalid |-> link_valid)
   else $error("beat with no frame bound");
 
   tuser_first_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       m_axis_tvalid |-> m_axis_tuser == (!header_sent_q && (packet_bytes_q == '0)))
   else $error("tuser not on exactly the first beat of the header");
 
   packet_length_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       m_axis_tvalid |-> (packet_bytes <= packet_expected) &&
       (m_axis_tlast == (packet_bytes == packet_expected)))
   else $error("packet of %0d bytes, expected %0d", packet_bytes, packet_expected);
 
   frame_done_after_last_a :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_sent |=> pkt_cfg_frame_done)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      frame_sent |=> pkt_cfg_frame_done)
   else $error("no frame done after the frame's last packet");
 
   frame_done_once_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pkt_cfg_frame_done |-> sent_pending_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pkt_cfg_frame_done |-> sent_pending_q)
   else $error("frame done without a sent frame");
 
   frame_done_set_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pkt_cfg_frame_done |-> (pkt_cfg_frame_set == bound_set_q[0]) && bound_valid_q[0])
   else $error("frame done names the wrong set");
 
   frame_bytes_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pkt_stat_frame_done |-> pkt_stat_frame_bytes == frame_total_q)
   else $error("frame byte count disagrees with the bytes sent");
 
   done_pair_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       (pkt_cfg_frame_done == pkt_stat_frame_done) && (pkt_cfg_frame_set == pkt_stat_frame_set))
   else $error("frame done differs between cfg and stat");
 
   bind_free_set_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       cfg_pkt_frame_valid |-> !((bound_valid_q[0] && (bound_set_q[0] == cfg_pkt_frame_set)) ||
       (bound_valid_q[1] && (bound_set_q[1] == cfg_pkt_frame_set))) || pkt_cfg_frame_done)
   else $error("frame bound to a set in use");
 
   // COVERAGE
   spanning_beat_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       (pkt_rbuf_take[0] != '0 && pkt_rbuf_take[1] != '0) ||
       (pkt_rbuf_take[1] != '0 && pkt_rbuf_take[2] != '0) ||
       (pkt_rbuf_take[2] != '0 && pkt_rbuf_take[3] != '0));
 
   stalled_last_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       m_axis_tvalid && m_axis_tlast && !m_axis_tready);
 
   back_to_back_frames_c :
-  cover property (@(posedge clk) disable iff (!rst_n) pkt_cfg_frame_done && m_axis_tvalid);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pkt_cfg_frame_done && m_axis_tvalid);
 
 endmodule
 

@@ -40,6 +40,19 @@ module udc_pred_chk
   localparam int unsigned BpNewFieldBits = 10;  // 10 110 and the vector
   localparam int unsigned BpRepeatFieldBits = 5;  // 10 111
 
+  // RESET SEEN
+  // Flops start random, so no property is evaluated before the first reset. The initial
+  // value serves simulation only, and nothing in the design relies on it.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
   // GROUP SIZE FROM THE CODED FIELDS
   function automatic int unsigned pad_len(input int unsigned len, input int unsigned floor_len);
     return (len < floor_len) ? floor_len : len;
@@ -145,34 +158,34 @@ module udc_pred_chk
   // INPUT CADENCE
   // After a group of n real pixels the next group comes no earlier than n cycles later.
   group_gap_short_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     ife_pred_group_valid && ife_pred_group.tag.last_pix != 2'd0 |=> !ife_pred_group_valid)
   else $error("group follows a group of two or three pixels after one cycle");
 
   group_gap_full_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     ife_pred_group_valid && ife_pred_group.tag.last_pix == 2'd2 |=> ##1 !ife_pred_group_valid)
   else $error("group follows a full group after two cycles");
 
   short_group_last_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     ife_pred_group_valid && ife_pred_group.tag.last_pix != 2'd2 |-> ife_pred_group.tag.line_last)
   else $error("short group inside a line");
 
   format_444_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     ife_pred_group_valid |-> in_cfg.chroma == Chroma444)
   else $error("chroma subsampling reached the predictor, which codes 4:4:4 only");
 
   // LOOP CADENCE
   // Inside a line the loop takes a group at most every three cycles.
   loop_gap_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     front_loop_valid && !front_loop_tag.line_last |=> !front_loop_valid [* (LoopCycles - 1)])
   else $error("two groups of one line less than three cycles apart in the loop");
 
   loop_gap_last_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     front_loop_valid && front_loop_tag.line_last && front_loop_tag.last_pix != 2'd0
     |=> !front_loop_valid)
   else $error("a line of two or three pixels in its last group followed after one cycle");
@@ -188,42 +201,43 @@ module udc_pred_chk
   end
 
   loop_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     front_loop_valid |-> front_loop_tag.line_first || front_loop_tag.group == loop_next_group_q)
   else $error("groups of a line enter the loop out of order");
 
   loop_line_start_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     front_loop_valid |-> front_loop_tag.line_first == (front_loop_tag.group == '0))
   else $error("line start flag and group number disagree");
 
   // QP REQUEST AND ANSWER
   qp_req_timing_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     ife_pred_group_valid |=> pred_rc_qp_req_valid && pred_rc_qp_req_tag == $past(
       ife_pred_group.tag
   ))
   else $error("QP request not one cycle after the group");
 
   qp_req_only_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pred_rc_qp_req_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pred_rc_qp_req_valid |-> $past(
       ife_pred_group_valid
   ))
   else $error("QP request without a group");
 
   qp_answer_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_rc_qp_req_valid |-> ##RcQpLatency rc_pred_qp_valid)
   else $error("QP missing when the group needs it");
 
   qp_answer_only_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rc_pred_qp_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rc_pred_qp_valid |-> $past(
       pred_rc_qp_req_valid, RcQpLatency
   ))
   else $error("QP answer without a request");
 
   qp_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     rc_pred_qp_valid |-> int'(rc_pred_qp) <= 2 * (int'($past(
       qp_cfg.bpc, RcQpLatency
   )) - 1))
@@ -242,37 +256,41 @@ module udc_pred_chk
   end
 
   size_before_request_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_rc_qp_req_valid |-> outstanding_q < OutstandingW'(QpLookahead))
   else $error("QP of group n + 3 requested before the size of group n");
 
   size_after_request_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pred_rc_size_valid |-> outstanding_q != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pred_rc_size_valid |-> outstanding_q != '0)
   else $error("size reported for a group never requested");
 
   // LINE ABOVE
   window_timing_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     ife_pred_group_valid |-> ##LbufLatency lbuf_pred_above_valid)
   else $error("line-above window missing two cycles after the group");
 
   window_only_a :
-  assert property (@(posedge clk) disable iff (!rst_n) lbuf_pred_above_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    lbuf_pred_above_valid |-> $past(
       ife_pred_group_valid, LbufLatency
   ))
   else $error("line-above window without a group");
 
   // HISTORY CANDIDATE AND BP DECISION
   cand_with_group_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ich_pred_cand_valid |-> ife_pred_group_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ich_pred_cand_valid |-> ife_pred_group_valid)
   else $error("history candidate outside a group cycle");
 
   bp_with_group_a :
-  assert property (@(posedge clk) disable iff (!rst_n) bp_pred_dec_valid |-> ife_pred_group_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    bp_pred_dec_valid |-> ife_pred_group_valid)
   else $error("BP decision outside a group cycle");
 
   bp_vector_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     ife_pred_group_valid && bp_pred_dec_valid && bp_pred_dec.use_bp && in_cfg.bp_en |->
     ife_pred_group.tag.group >= GroupW'(2) && int'(bp_pred_dec.vector_code) <= MaxBpCode &&
     int'(bp_pred_dec.vector_code) + BpMinVector <= GroupPix * int'(ife_pred_group.tag.group))
@@ -280,31 +298,32 @@ module udc_pred_chk
 
   // LOOP EXIT
   exit_latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pred_ec_group_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pred_ec_group_valid == $past(
       ife_pred_group_valid, ExitLatency
   ))
   else $error("coded group not seven cycles after the group");
 
   exit_tag_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_ec_group_valid |-> pred_ec_group.tag == $past(
       ife_pred_group.tag, ExitLatency
   ))
   else $error("coded group out of order");
 
   exit_outputs_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_rc_size_valid == pred_ec_group_valid && pred_lbuf_wr_valid == pred_ec_group_valid)
   else $error("size, coded group and line-store write not together");
 
   exit_fields_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_ec_group_valid |-> pred_rc_size == pred_ec_group.size &&
     pred_rc_size_tag == pred_ec_group.tag && pred_lbuf_wr_tag == pred_ec_group.tag)
   else $error("size or tag differ between the exit outputs");
 
   write_mask_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_lbuf_wr_valid |-> pred_lbuf_wr_comp == '1)
   else $error("partial line-store write in 4:4:4");
 
@@ -340,33 +359,36 @@ module udc_pred_chk
   );
 
   error_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pred_lbuf_wr_valid |-> exit_within_bound)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pred_lbuf_wr_valid |-> exit_within_bound)
   else $error("reconstruction outside the sample range or the error bound of its QP");
 
   size_sum_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pred_ec_group_valid |-> exit_size_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pred_ec_group_valid |-> exit_size_ok)
   else $error("group size is not the sum of its unit lengths");
 
   values_fit_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pred_ec_group_valid |-> exit_values_fit)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pred_ec_group_valid |-> exit_values_fit)
   else $error("coded value does not fit its unit width");
 
   width_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_ec_group_valid |-> pred_ec_group.width[0] <= WidthW'(MaxUnitWidth) &&
     pred_ec_group.width[1] <= WidthW'(MaxUnitWidth) &&
     pred_ec_group.width[2] <= WidthW'(MaxUnitWidth))
   else $error("unit width above 12");
 
   prefix_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_ec_group_valid |-> pred_ec_group.prefix[0] <= pred_ec_group.width[0] &&
     pred_ec_group.prefix[1] <= pred_ec_group.width[1] &&
     pred_ec_group.prefix[2] <= pred_ec_group.width[2])
   else $error("prefix larger than the unit width");
 
   tool_mode_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_ec_group_valid |->
     (pred_ec_group.mode != ModeIch || exit_cfg.ich_en) &&
     (pred_ec_group.mode != ModeBp || exit_cfg.bp_en) &&
@@ -374,30 +396,30 @@ module udc_pred_chk
   else $error("ICH or BP mode chosen while the tool is disabled");
 
   known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !$isunknown(
       {pred_rc_qp_req_valid, pred_rc_size_valid, pred_ec_group_valid, pred_lbuf_wr_valid}
   ))
   else $error("predictor valid unknown out of reset");
 
   // COVERAGE
   mode_map_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_ec_group_valid && pred_ec_group.mode == ModeMap);
 
   mode_mid_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_ec_group_valid && pred_ec_group.mode == ModeMid);
 
   mode_ich_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_ec_group_valid && pred_ec_group.mode == ModeIch);
 
   mode_bp_repeat_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_ec_group_valid && pred_ec_group.mode == ModeBp && pred_ec_group.bp.repeat_vector);
 
   line_change_one_cycle_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     front_loop_valid && front_loop_tag.line_last ##1 front_loop_valid);
 
 endmodule

@@ -38,6 +38,19 @@ module udc_stat_chk
   localparam int unsigned IrqCfgDone = 5;
   localparam int unsigned DoneDelay = 3;  // frame done to FRAME_DONE and frame registers
 
+  // RESET SEEN
+  // Flops start random, so no property is evaluated before the first reset. The initial
+  // value serves simulation only, and nothing in the design relies on it.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
   logic [NumIrq-1:0] port_event;
 
   always_comb begin
@@ -56,65 +69,66 @@ module udc_stat_chk
 
   for (genvar bit_index = 0; bit_index < NumIrq; bit_index++) begin : gen_bit
     event_sets_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         port_event[bit_index] |=> stat_cfg_irq_status[bit_index])
     else $error("IRQ_STATUS bit %0d not set after its event", bit_index);
 
     clear_only_by_w1c_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         stat_cfg_irq_status[bit_index] && !irq_clear[bit_index] |=> stat_cfg_irq_status[bit_index])
     else $error("IRQ_STATUS bit %0d cleared without a write of 1", bit_index);
 
     clear_takes_effect_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         irq_clear[bit_index] && !port_event[bit_index] |=> !stat_cfg_irq_status[bit_index])
     else $error("IRQ_STATUS bit %0d survived its clear", bit_index);
 
     set_only_by_event_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         !stat_cfg_irq_status[bit_index] && !port_event[bit_index]
         |=> !stat_cfg_irq_status[bit_index])
     else $error("IRQ_STATUS bit %0d set with no event", bit_index);
   end
 
   frame_done_event_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pkt_stat_frame_done |-> ##(DoneDelay - 1) irq_event[IrqFrameDone])
   else $error("frame done did not reach FRAME_DONE");
 
   // INTERRUPT AND ENABLE
   irq_consistent_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       irq == |(stat_cfg_irq_status & stat_cfg_irq_enable))
   else $error("irq disagrees with IRQ_STATUS and IRQ_ENABLE");
 
   irq_low_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !irq)
+  assert property (@(posedge clk) disable iff (!reset_seen_q) !rst_n |-> !irq)
   else $error("irq high in reset");
 
   enable_write_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       cfg_stat_irq_enable_we |=> stat_cfg_irq_enable == $past(
       cfg_stat_irq_enable_wdata
   ))
   else $error("IRQ_ENABLE did not take its write");
 
   enable_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !cfg_stat_irq_enable_we |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      !cfg_stat_irq_enable_we |=> $stable(
       stat_cfg_irq_enable
   ))
   else $error("IRQ_ENABLE changed without a write");
 
   // FRAME REGISTERS
   frame_count_step_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       frame_done_q2 |=> stat_cfg_frame_count == $past(
       stat_cfg_frame_count
   ) + 32'd1)
   else $error("FRAME_COUNT did not step on a frame done");
 
   frame_registers_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !frame_done_q2 |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !frame_done_q2 |=> $stable(
       {
         stat_cfg_frame_count,
         stat_cfg_frame_bytes,
@@ -126,7 +140,7 @@ module udc_stat_chk
   else $error("frame registers changed between frames");
 
   frame_bytes_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pkt_stat_frame_done |-> ##DoneDelay stat_cfg_frame_bytes == $past(
       pkt_stat_frame_bytes, DoneDelay
   ))
@@ -135,18 +149,18 @@ module udc_stat_chk
   // GROUP EVENTS
   for (genvar core = 0; core < NumCores; core++) begin : gen_core
     qp_range_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         ec_stat_valid[core] |-> ec_stat_group[core].qp <= QpW'(QpMaxLimit))
     else $error("core %0d: group QP out of range", core);
   end
 
   // COVERAGE
   clear_and_event_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       cfg_stat_irq_clear_we && |(cfg_stat_irq_clear_mask & port_event));
 
   four_groups_c :
-  cover property (@(posedge clk) disable iff (!rst_n) &ec_stat_valid);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) &ec_stat_valid);
 
 endmodule
 
