@@ -39,6 +39,7 @@ module udc_top
   logic                                       cfg_ife_start_ok;
   logic                                       cfg_ife_start_drop;
   logic                                       cfg_ife_set_id;
+  logic          [LatencyW-1:0]               cfg_ife_start_latency;
   logic                                       ife_cfg_start;
   logic                                       cfg_pkt_frame_valid;
   logic                                       cfg_pkt_frame_set;
@@ -99,6 +100,7 @@ module udc_top
       .cfg_ife_start_ok         (cfg_ife_start_ok),
       .cfg_ife_start_drop       (cfg_ife_start_drop),
       .cfg_ife_set_id           (cfg_ife_set_id),
+      .cfg_ife_start_latency    (cfg_ife_start_latency),
       .ife_cfg_start            (ife_cfg_start),
       .cfg_pkt_frame_valid      (cfg_pkt_frame_valid),
       .cfg_pkt_frame_set        (cfg_pkt_frame_set),
@@ -120,22 +122,23 @@ module udc_top
   );
 
   udc_ife u_ife (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .cfg_sets            (cfg_sets),
-      .s_axis_tvalid       (s_axis_tvalid),
-      .s_axis_tready       (s_axis_tready),
-      .s_axis_tdata        (s_axis_tdata),
-      .s_axis_tuser        (s_axis_tuser),
-      .s_axis_tlast        (s_axis_tlast),
-      .cfg_ife_start_ok    (cfg_ife_start_ok),
-      .cfg_ife_start_drop  (cfg_ife_start_drop),
-      .cfg_ife_set_id      (cfg_ife_set_id),
-      .ife_cfg_start       (ife_cfg_start),
-      .ife_core_group_valid(ife_core_group_valid),
-      .ife_core_group      (ife_core_group),
-      .rbuf_ife_stop       (core_ife_stop),
-      .ife_stat_framing    (ife_stat_framing)
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .cfg_sets             (cfg_sets),
+      .s_axis_tvalid        (s_axis_tvalid),
+      .s_axis_tready        (s_axis_tready),
+      .s_axis_tdata         (s_axis_tdata),
+      .s_axis_tuser         (s_axis_tuser),
+      .s_axis_tlast         (s_axis_tlast),
+      .cfg_ife_start_ok     (cfg_ife_start_ok),
+      .cfg_ife_start_drop   (cfg_ife_start_drop),
+      .cfg_ife_set_id       (cfg_ife_set_id),
+      .cfg_ife_start_latency(cfg_ife_start_latency),
+      .ife_cfg_start        (ife_cfg_start),
+      .ife_core_group_valid (ife_core_group_valid),
+      .ife_core_group       (ife_core_group),
+      .rbuf_ife_stop        (core_ife_stop),
+      .ife_stat_framing     (ife_stat_framing)
   );
 
   for (genvar c = 0; c < NumCores; c++) begin : g_core
