@@ -35,6 +35,7 @@ module udc_rbuf
   logic [RecPtrW-1:0] rec_write;
   logic [RecPtrW-1:0] rec_fetch;
   logic               write_set_id;
+  logic               fetch_set_id;
   logic [ ChunkW-1:0] due_inc;
 
   udc_rbuf_sched #(
@@ -45,8 +46,10 @@ module udc_rbuf
       .cfg_sets            (cfg_sets),
       .pred_rbuf_slot_valid(pred_rbuf_slot_valid),
       .pred_rbuf_slot_tag  (pred_rbuf_slot_tag),
-      .lookup_rec          (rec_write[RecPtrW-2:0]),
-      .lookup_set_id       (write_set_id),
+      .write_rec           (rec_write[RecPtrW-2:0]),
+      .write_set_id        (write_set_id),
+      .fetch_rec           (rec_fetch[RecPtrW-2:0]),
+      .fetch_set_id        (fetch_set_id),
       .rec_tail            (rec_tail),
       .rec_due             (rec_due),
       .due_inc             (due_inc)
@@ -114,9 +117,16 @@ module udc_rbuf
   // the stored bits, less the written bits not yet due, stay within
   // lag + Bint + 64, so the stop trips once the link falls behind its lag
   // budget. It also trips when the slice records run short.
-  logic        [        1:0] other_cols;
-  logic        [ ChunkW+1:0] backlog_chunks;
-  logic        [ ChunkW+1:0] backlog_bytes;
+  //
+  // The budget is taken from the sets of the oldest stored slice and of the
+  // slice being written, the smaller one when both exist. Between slices the
+  // write pointer names a record that does not exist yet, so its set is not
+  // used then.
+  logic signed [ SpaceW-1:0] set_budget     [2];
+  logic signed [ SpaceW-1:0] set_budget_q   [2];
+  logic signed [ SpaceW-1:0] fetch_budget;
+  logic signed [ SpaceW-1:0] write_budget;
+  logic                      writing;
   logic signed [ SpaceW-1:0] space_limit;
   logic signed [ SpaceW-1:0] space_used;
   logic        [RecPtrW-1:0] rec_used_due;
@@ -127,13 +137,34 @@ module udc_rbuf
   logic                      underflow_q;
   logic                      stop_en;
 
-  // Bint in bytes, (m - 1) x chunk_size / 4 rounded up
-  assign other_cols = 2'(cfg_sets[write_set_id].slice_cols - 3'd1);
-  assign backlog_chunks = (other_cols[0] ? (ChunkW + 2)'(cfg_sets[write_set_id].chunk_size) : '0)
-      + (other_cols[1] ? (ChunkW + 2)'({cfg_sets[write_set_id].chunk_size, 1'b0}) : '0);
-  assign backlog_bytes = (backlog_chunks + (ChunkW + 2)'(3)) >> 2;
-  assign space_limit = SpaceW'(cfg_sets[write_set_id].lag) + SpaceW'({backlog_bytes, 3'b000})
-                       + SpaceW'(BeatBits);
+  // lag + Bint + 64 per set, with Bint = (m - 1) x chunk_size / 4 bytes rounded up.
+  // A set is written at its frame's start, long before the frame's first slot,
+  // so the registered budgets simply follow both sets every cycle.
+  for (genvar set = 0; set < 2; set++) begin : gen_budget
+    logic [       1:0] other_cols;
+    logic [ChunkW+1:0] backlog_chunks;
+    logic [ChunkW+1:0] backlog_bytes;
+
+    assign other_cols = 2'(cfg_sets[set].slice_cols - 3'd1);
+    assign backlog_chunks = (other_cols[0] ? (ChunkW + 2)'(cfg_sets[set].chunk_size) : '0)
+        + (other_cols[1] ? (ChunkW + 2)'({cfg_sets[set].chunk_size, 1'b0}) : '0);
+    assign backlog_bytes = (backlog_chunks + (ChunkW + 2)'(3)) >> 2;
+    assign set_budget[set] = SpaceW'(cfg_sets[set].lag) + SpaceW'({backlog_bytes, 3'b000})
+                             + SpaceW'(BeatBits);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        set_budget_q[set] <= '0;
+      end else begin
+        set_budget_q[set] <= set_budget[set];
+      end
+    end
+  end
+
+  assign fetch_budget = set_budget_q[fetch_set_id];
+  assign write_budget = set_budget_q[write_set_id];
+  assign writing = rec_write != rec_tail;
+  assign space_limit = (writing && (write_budget < fetch_budget)) ? write_budget : fetch_budget;
   assign space_used = SpaceW'({stored_bytes, 3'b000}) - (SpaceW'(pending_q) <<< 3);
   assign rec_used_due = rec_tail - rec_due;
   assign rec_used_fetch = rec_tail - rec_fetch;
@@ -157,6 +188,6 @@ module udc_rbuf
 
   // UNUSED
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_sets, rec_write[RecPtrW-1]};
+  assign unused_inputs = ^cfg_sets;
 
 endmodule

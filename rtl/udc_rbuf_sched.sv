@@ -10,8 +10,10 @@ module udc_rbuf_sched
     input  udc_cfg_sets_t               cfg_sets,
     input  logic                        pred_rbuf_slot_valid,
     input  udc_gtag_t                   pred_rbuf_slot_tag,
-    input  logic          [RecPtrW-2:0] lookup_rec,
-    output logic                        lookup_set_id,
+    input  logic          [RecPtrW-2:0] write_rec,
+    output logic                        write_set_id,
+    input  logic          [RecPtrW-2:0] fetch_rec,
+    output logic                        fetch_set_id,
     output logic          [RecPtrW-1:0] rec_tail,
     output logic          [RecPtrW-1:0] rec_due,
     output logic          [ ChunkW-1:0] due_inc
@@ -109,14 +111,21 @@ module udc_rbuf_sched
   assign tail_index = tail_q[RecIndexW-1:0];
   assign open_index = tail_index - RecIndexW'(!slot.slice_first);
 
+  // The set bits are reset, so a lookup of a record that does not exist yet
+  // still reads a defined set.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int rec = 0; rec < RecDepth; rec++) begin
+        rec_set_q[rec] <= 1'b0;
+      end
+    end else if (group_event && slot.slice_first) begin
+      rec_set_q[tail_index] <= slot.set_id;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (group_event) begin
-      if (slot.slice_first) begin
-        rec_set_q[tail_index] <= slot.set_id;
-      end
-      if (slot.slice_last) begin
-        rec_last_slot_q[open_index] <= slot_count_next;
-      end
+    if (group_event && slot.slice_last) begin
+      rec_last_slot_q[open_index] <= slot_count_next;
     end
   end
 
@@ -136,8 +145,9 @@ module udc_rbuf_sched
     end
   end
 
-  assign rec_tail      = tail_q;
-  assign lookup_set_id = rec_set_q[lookup_rec];
+  assign rec_tail     = tail_q;
+  assign write_set_id = rec_set_q[write_rec];
+  assign fetch_set_id = rec_set_q[fetch_rec];
 
   // DUE TARGET
   // The number of rate terms R(0) .. R(n) due for a slice from its slot

@@ -78,6 +78,7 @@ module udc_rbuf_store
   logic [SliceWordW-1:0] slice_words_total;
   logic [FillW-1:0] slice_bytes;
   logic [FillW-1:0] slice_fill;
+  logic [FillW-1:0] slice_rest;
   logic [BytePtrW-1:0] write_end;
   logic [Banks-1:0] bank_we;
   logic [Banks-1:0][BankAddrW-1:0] bank_waddr;
@@ -128,7 +129,11 @@ module udc_rbuf_store
   assign slice_bytes = FillW'(cfg_sets[write_set_id].slice_bits >> 3);
   assign slice_fill = slice_bytes - FillW'({slice_words_total, 1'b0});
   assign write_end = {wr_word_q + WordPtrW'(smux_rbuf_count), 1'b0};
-  assign write_inc = FillW'({smux_rbuf_count, 1'b0}) + (smux_rbuf_slice_last ? slice_fill : '0);
+  assign slice_rest = slice_bytes - FillW'({slice_words_q, 1'b0});
+
+  // A slice's last write brings its words and its fill, which together make up
+  // the rest of the slice, so the count adds nothing then.
+  assign write_inc = smux_rbuf_slice_last ? slice_rest : FillW'({smux_rbuf_count, 1'b0});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

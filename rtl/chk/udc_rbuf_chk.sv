@@ -38,6 +38,7 @@ module udc_rbuf_chk
     input logic          [             1:0] idle_count_q,
     input logic          [ SliceGroupW-1:0] tail_groups_q,
     input logic                             tail_set,
+    input logic                             tail_finished,
     input logic                             head_exists,
     input logic          [ SliceGroupW-1:0] head_groups,
     input logic          [ SliceGroupW-1:0] target,
@@ -63,99 +64,122 @@ module udc_rbuf_chk
   localparam int SramBytes = RbufBits / 8;
   localparam int SliceByteW = SliceBitsW - 3;
 
+  // RESET SEEN
+  // Checker only: state before the first reset is random in simulation, so
+  // every property waits until reset has been asserted once.
+  logic reset_seen_q;
+  logic checking;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign checking = rst_n && reset_seen_q;
+
   // OFFER AND TAKE
   count_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rbuf_pkt_count <= 4'(OutBytes))
+  assert property (@(posedge clk) disable iff (!checking) rbuf_pkt_count <= 4'(OutBytes))
   else $error("more than a beat offered");
 
   take_le_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pkt_rbuf_take <= rbuf_pkt_count)
+  assert property (@(posedge clk) disable iff (!checking) pkt_rbuf_take <= rbuf_pkt_count)
   else $error("packetizer took more than offered");
 
   count_le_due_a :
-  assert property (@(posedge clk) disable iff (!rst_n) DueW'(rbuf_pkt_count) <= due_avail_q)
+  assert property (@(posedge clk) disable iff (!checking) DueW'(rbuf_pkt_count) <= due_avail_q)
   else $error("bytes offered before they are due");
 
   // Due bytes are offered as soon as they are due, so the output timing
   // never depends on when the words were written.
   due_offered_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       (due_avail_q >= DueW'(OutBytes)) ? (rbuf_pkt_count == 4'(OutBytes)) :
                                        (DueW'(rbuf_pkt_count) == due_avail_q))
   else $error("due bytes not in the window");
 
   // DUE AGAINST PRESENT
   due_le_present_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_q >= 0)
+  assert property (@(posedge clk) disable iff (!checking) pending_q >= 0)
   else $error("a due byte is not written yet");
 
   // SRAM AND WINDOW BOUNDS
+  stored_has_record_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      rec_fetch == rec_tail |-> stored_bytes == '0)
+  else $error("bytes stored with every slice fetched");
+
   sram_no_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       (BytePtrW + 1)'(stored_bytes) <= (BytePtrW + 1)'(SramBytes))
   else $error("rate buffer SRAM overflow");
 
   window_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) window_count <= WindowCountW'(WindowBytes))
+  assert property (@(posedge clk) disable iff (!checking)
+      window_count <= WindowCountW'(WindowBytes))
   else $error("byte window overflow");
 
   // SLICE RECORDS
   rec_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       (RecPtrW'(rec_tail - rec_due) <= RecPtrW'(RecDepth)) &&
       (RecPtrW'(rec_tail - rec_fetch) <= RecPtrW'(RecDepth)) &&
       (RecPtrW'(rec_tail - rec_write) <= RecPtrW'(rec_tail - rec_fetch)))
   else $error("slice records out of order");
 
   rec_no_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       group_event && slot_first |->
       (RecPtrW'(rec_tail - rec_due) < RecPtrW'(RecDepth)) &&
       (RecPtrW'(rec_tail - rec_fetch) < RecPtrW'(RecDepth)))
   else $error("slice record queue overflow");
 
   write_has_record_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       smux_rbuf_count != '0 |-> rec_write != rec_tail)
   else $error("words of a slice that has no slot yet");
 
   // SLOT COUNTERS
   idle_count_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) idle_count_q < 2'(IdleSlotCycles))
+  assert property (@(posedge clk) disable iff (!checking) idle_count_q < 2'(IdleSlotCycles))
   else $error("idle cycle count out of range");
 
+  // A finished slice's set can be rewritten for a later frame, so the count
+  // is checked while the slice is open only.
   tail_groups_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tail_groups_q <= cfg_sets[tail_set].slice_groups)
-  else $error("more slots than groups in the newest slice");
+  assert property (@(posedge clk) disable iff (!checking)
+      !tail_finished |-> tail_groups_q <= cfg_sets[tail_set].slice_groups)
+  else $error("more slots than groups in the open slice");
 
   group_continues_slice_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       group_event && !slot_first |-> (rec_tail != rec_due) || (rec_tail != rec_fetch))
   else $error("group slot without an open slice");
 
   target_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) head_exists |-> target <= head_groups)
+  assert property (@(posedge clk) disable iff (!checking) head_exists |-> target <= head_groups)
   else $error("due target beyond the slice");
 
   done_terms_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) head_exists |-> done_terms_q <= head_groups)
+  assert property (@(posedge clk) disable iff (!checking)
+      head_exists |-> done_terms_q <= head_groups)
   else $error("due terms beyond the slice");
 
   line_group_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       head_exists && seq_ready_q |-> seq_group < head_line_groups)
   else $error("rate sequence group out of the line");
 
   // The rate of a whole line adds up to one chunk.
   line_sum_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       step_line && (seq_group == head_line_groups - GroupW'(1)) |-> seq_sum == head_line_bits)
   else $error("rate sequence of a line does not add up to its chunk");
 
   // FILL
   words_fit_slice_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       smux_rbuf_count != '0 && smux_rbuf_slice_last |->
       (SliceBitsW'(slice_words_total) << 1) <= SliceBitsW'(slice_bytes))
   else $error("slice words exceed the slice size");
@@ -176,12 +200,12 @@ module udc_rbuf_chk
   end
 
   fill_to_size_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       fetch_go && slice_done |-> fetched_now == SliceByteW'(cfg_sets[fetch_set].slice_bits >> 3))
   else $error("slice stream does not end at its size");
 
   fetch_within_size_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       fetch_go && !slice_done |-> fetched_now < SliceByteW'(cfg_sets[fetch_set].slice_bits >> 3))
   else $error("slice stream runs past its size");
 
@@ -189,32 +213,33 @@ module udc_rbuf_chk
   // The stop rule only trips while the due bytes not taken exceed the lag
   // budget, so a link that keeps up never stops the input.
   stop_not_ample_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       space_stop |-> (signed'(SpaceW'(due_avail_q)) <<< 3) > space_limit)
   else $error("input stopped while the link is within its lag budget");
 
   underflow_pulse_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rbuf_stat_underflow |=> !rbuf_stat_underflow)
+  assert property (@(posedge clk) disable iff (!checking)
+      rbuf_stat_underflow |=> !rbuf_stat_underflow)
   else $error("underflow is not a pulse");
 
   underflow_with_stop_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rbuf_stat_underflow |-> rbuf_ife_stop)
+  assert property (@(posedge clk) disable iff (!checking) rbuf_stat_underflow |-> rbuf_ife_stop)
   else $error("underflow without a stop");
 
   // COVERAGE
   idle_slot_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checking)
       idle_count_q == 2'(IdleSlotCycles - 1) && !group_event);
 
   line_jump_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checking)
       step_line && (seq_group < head_line_groups - GroupW'(1)));
 
   stop_c :
-  cover property (@(posedge clk) disable iff (!rst_n) rbuf_ife_stop);
+  cover property (@(posedge clk) disable iff (!checking) rbuf_ife_stop);
 
   record_stop_c :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_stop);
+  cover property (@(posedge clk) disable iff (!checking) rec_stop);
 
 endmodule
 
@@ -244,6 +269,7 @@ bind udc_rbuf udc_rbuf_chk u_rbuf_chk (
     .idle_count_q        (u_sched.idle_count_q),
     .tail_groups_q       (u_sched.tail_groups_q),
     .tail_set            (u_sched.rec_set_q[u_sched.tail_index-1'b1]),
+    .tail_finished       (u_sched.rec_finished_q[u_sched.tail_index-1'b1]),
     .head_exists         (u_sched.head_exists),
     .head_groups         (u_sched.head_groups),
     .target              (u_sched.target),

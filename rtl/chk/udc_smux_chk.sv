@@ -52,6 +52,20 @@ module udc_smux_chk
   localparam int LastDepth = 2;  // slice ends held at once
   localparam int StallW = $clog2(StallLimit) + 1;
 
+  // RESET SEEN
+  // Checker only: state before the first reset is random in simulation, so
+  // every property waits until reset has been asserted once.
+  logic reset_seen_q;
+  logic checking;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign checking = rst_n && reset_seen_q;
+
   // INPUT WORDS AND LENGTHS
   logic [MaxSeW-1:0] len_max_se;
 
@@ -59,22 +73,22 @@ module udc_smux_chk
 
   for (genvar sub = 0; sub < NumSubstreams; sub++) begin : gen_input
     push_count_range_a :
-    assert property (@(posedge clk) disable iff (!rst_n) ec_smux_count[sub] <= 3'(Lanes))
+    assert property (@(posedge clk) disable iff (!checking) ec_smux_count[sub] <= 3'(Lanes))
     else $error("substream %0d: more than 4 words in a cycle", sub);
 
     last_has_word_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         ec_smux_word_last[sub] |-> ec_smux_count[sub] != '0)
     else $error("substream %0d: slice-last flag without a word", sub);
 
     len_inactive_zero_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         ec_smux_len_valid && (2'(sub) >= cfg_sets[ec_smux_len.tag.set_id].active_substreams)
         |-> ec_smux_len.len[sub] == '0)
     else $error("substream %0d: bits in an inactive substream", sub);
 
     len_max_se_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         ec_smux_len_valid |-> ec_smux_len.len[sub] <= SsLenW'(len_max_se))
     else $error("substream %0d: group length above maxSe", sub);
 
@@ -86,66 +100,68 @@ module udc_smux_chk
     assign fill_after = (FifoPtrW + 1)'(fifo_fill[sub]) + (FifoPtrW + 1)'(ec_smux_count[sub]);
 
     fifo_no_overflow_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         fill_after <= (FifoPtrW + 1)'(FifoWords - 4))
     else $error("substream %0d: balance FIFO overflow", sub);
 
     fifo_no_underflow_a :
-    assert property (@(posedge clk) disable iff (!rst_n) WindowW'(fifo_pop[sub]) <= fifo_avail[sub])
+    assert property (@(posedge clk) disable iff (!checking)
+        WindowW'(fifo_pop[sub]) <= fifo_avail[sub])
     else $error("substream %0d: balance FIFO underflow", sub);
 
     last_queue_no_overflow_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         ec_smux_word_last[sub] |-> (fifo_last_count[sub] < 2'(LastDepth)) || fifo_last_pop[sub])
     else $error("substream %0d: more than two slice ends in the FIFO", sub);
   end
 
   // LENGTH AND STEP QUEUES
   len_queue_no_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ec_smux_len_valid |-> (lq_count < LenPtrW'(LenDepth)) || lq_pop)
   else $error("length queue overflow");
 
   len_queue_ends_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) lq_ends_q <= 2'(LastDepth))
+  assert property (@(posedge clk) disable iff (!checking) lq_ends_q <= 2'(LastDepth))
   else $error("more than two slice ends in the length queue");
 
   len_queue_no_underflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n) lq_pop |-> lq_count != '0)
+  assert property (@(posedge clk) disable iff (!checking) lq_pop |-> lq_count != '0)
   else $error("length queue underflow");
 
   step_queue_no_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n) sq_push |-> sq_count < StepPtrW'(StepDepth))
+  assert property (@(posedge clk) disable iff (!checking)
+      sq_push |-> sq_count < StepPtrW'(StepDepth))
   else $error("step queue overflow");
 
   step_queue_no_underflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n) StepPtrW'(sq_pop) <= sq_count)
+  assert property (@(posedge clk) disable iff (!checking) StepPtrW'(sq_pop) <= sq_count)
   else $error("step queue underflow");
 
   // REQUEST ENGINE
   final_step_has_words_a :
-  assert property (@(posedge clk) disable iff (!rst_n) step_fire && step_final |-> hold_valid_q)
+  assert property (@(posedge clk) disable iff (!checking) step_fire && step_final |-> hold_valid_q)
   else $error("slice ended with no step holding its last word");
 
   for (genvar sub = 0; sub < NumSubstreams; sub++) begin : gen_funnel
     funnel_holds_group_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         step_fire && !step_initial_q && step_active[sub] |-> step_len[sub] <= SsLenW'(step_max_se))
     else $error("substream %0d: group larger than the decoder funnel", sub);
 
     funnel_inactive_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         step_fire && !step_initial_q && !step_active[sub] |-> step_len[sub] == '0)
     else $error("substream %0d: inactive substream has bits", sub);
   end
 
   // WORD OUTPUT
   out_count_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) smux_rbuf_count <= 3'(Lanes))
+  assert property (@(posedge clk) disable iff (!checking) smux_rbuf_count <= 3'(Lanes))
   else $error("more than 4 mux words in a cycle");
 
   out_last_has_word_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       smux_rbuf_slice_last |-> smux_rbuf_count != '0)
   else $error("slice-last flag without a word");
 
@@ -161,7 +177,7 @@ module udc_smux_chk
   end
 
   stall_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) stall_q < StallW'(StallLimit))
+  assert property (@(posedge clk) disable iff (!checking) stall_q < StallW'(StallLimit))
   else $error("requested words missing for %0d cycles", StallLimit);
 
   // Every substream the slice requested from has had its slice-last word
@@ -187,19 +203,19 @@ module udc_smux_chk
   end
 
   slice_end_consumed_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       plan_slice_end |-> ((requested_q | requested_now) & ~(done_q | sub_last_hit)) == '0)
   else $error("slice ended before a substream's last word was taken");
 
   // COVERAGE
   tail_hold_c :
-  cover property (@(posedge clk) disable iff (!rst_n) step_fire && step_final);
+  cover property (@(posedge clk) disable iff (!checking) step_fire && step_final);
 
   two_step_cycle_c :
-  cover property (@(posedge clk) disable iff (!rst_n) plan_go && (sq_pop == 2'(2)));
+  cover property (@(posedge clk) disable iff (!checking) plan_go && (sq_pop == 2'(2)));
 
   wait_for_words_c :
-  cover property (@(posedge clk) disable iff (!rst_n) plan_head_valid && !plan_go);
+  cover property (@(posedge clk) disable iff (!checking) plan_head_valid && !plan_go);
 
 endmodule
 
