@@ -559,7 +559,7 @@ Value          Rule
 ``gap`` is the programmed longest idle time between two input lines, in cycles.
 ``Cpipe = 56`` cycles is the fixed pipeline delay of this implementation from
 deal buffer to output port. ``Rphys = 32,768`` bits is the physical rate buffer
-of a slice core. ``Bint = (m - 1) x B / 4`` rounded up to whole bytes is the
+of a slice core. ``Bint = 8 x ceil((m - 1) x chunk_size / m)`` is the
 interleave backlog a column can build while earlier columns of the same line
 are sent.
 

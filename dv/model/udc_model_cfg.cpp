@@ -88,8 +88,7 @@ void derive_basics(const Config& cfg, Derived& drv) {
   drv.slice_min = drv.m > 1 ? drv.G * drv.s_min : drv.Ns * drv.s_min;
   drv.dlim = ceil_div((drv.m - 1) * L, drv.m) + kDealMargin;
   drv.Dmax = 2 * L + 128;
-  const int backlog = (drv.m - 1) * drv.B / 4;
-  drv.Bint = ceil_div(backlog, 8) * 8;
+  drv.Bint = ceil_div((drv.m - 1) * drv.chunk_size, drv.m) * 8;
 }
 
 void derive_delays(const Config& cfg, Derived& drv, int drb) {
