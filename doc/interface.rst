@@ -288,7 +288,7 @@ earlier, at ``A + Tcheck``. From cycle ``E + 1`` on:
 ===========  ======  ================================================
 Constant     Cycles  Derivation
 ===========  ======  ================================================
-``Tderive``  425     the configuration passes codes 1 to 7
+``Tderive``  434     the configuration passes codes 1 to 7
 ``Tcheck``   23      the configuration fails one of codes 1 to 7
 ===========  ======  ================================================
 

@@ -38,7 +38,6 @@ module udc_cfg_derive
   localparam int unsigned MuxDelayBias = (MinUnitBits - 1) + MinUnitBits * MuxDelayMargin;
   localparam int unsigned DelayGroupsBias = 2;  // gap counted twice more
   localparam int unsigned LagMargin = 64;
-  localparam int unsigned InterleaveShift = 2;  // a quarter chunk per earlier column
   localparam int unsigned ThreshShift = FracW;
   localparam int unsigned MinBpp16 = 96;
   localparam int unsigned MaxBpp16 = 192;
@@ -116,7 +115,7 @@ module udc_cfg_derive
     StepLagSlots,
     StepLagMul,
     StepLagReserve,
-    StepInterleaveMul,
+    StepInterleaveDiv,
     StepInterleave,
     StepLagInterleave,
     StepLagMargin,
@@ -370,10 +369,10 @@ module udc_cfg_derive
       StepLagSlots: step_op = step_entry(OpAdd, 1, 1'b1, AccW'(work_q.span), '0);
       StepLagMul: step_op = step_entry(OpMul, RateCeilW, 1'b0, AccW'(work_q.rate_ceil), tmp_q);
       StepLagReserve: step_op = step_entry(OpAdd, 1, 1'b0, tmp_q, AccW'(work_q.reserve));
-      StepInterleaveMul:
-      step_op = step_entry(OpMul, ColsLessW, 1'b0, AccW'(cols_less), AccW'(work_q.chunk));
-      StepInterleave:
-      step_op = step_entry(OpAdd, 1, 1'b0, tmp2_q, AccW'((1 << InterleaveShift) - 1));
+      // The backlog in bytes is chunk - floor(chunk / m), the round-up of (m - 1) / m of a chunk.
+      StepInterleaveDiv:
+      step_op = step_entry(OpDiv, ChunkW, 1'b0, AccW'(work_q.chunk), AccW'(work_q.slice_cols));
+      StepInterleave: step_op = step_entry(OpSub, 1, 1'b1, AccW'(work_q.chunk), tmp2_q);
       StepLagInterleave: step_op = step_entry(OpAdd, 1, 1'b0, tmp_q, tmp2_q);
       StepLagMargin: step_op = step_entry(OpAdd, 1, 1'b0, tmp_q, AccW'(LagMargin));
       StepLag: step_op = step_entry(OpSub, 1, 1'b1, AccW'(RbufBits), tmp_q);
@@ -618,9 +617,9 @@ module udc_cfg_derive
           tmp_q <= result;
           StepDrainDiv: tmp_q <= acc_q;
           StepDrainRem: tmp_q <= AccW'(quot_q);
-          StepBudgetGap, StepLastGroup, StepSpanMul, StepDelaySlots, StepInterleaveMul:
-          tmp2_q <= result;
-          StepInterleave: tmp2_q <= (result >> InterleaveShift) << ByteShift;
+          StepBudgetGap, StepLastGroup, StepSpanMul, StepDelaySlots: tmp2_q <= result;
+          StepInterleaveDiv: tmp2_q <= AccW'(quot_q);
+          StepInterleave: tmp2_q <= result << ByteShift;
           default: ;
         endcase
       end

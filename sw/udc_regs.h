@@ -97,7 +97,7 @@
 /* DERIVATION TIMING
  * Cycles from the access phase of the COMMIT write to the end of its derivation.
  * STATUS, the derived registers and IRQ_STATUS hold the result one cycle later. */
-#define UDC_DERIVE_CYCLES        425u  /* the configuration passes codes 1 to 7 */
+#define UDC_DERIVE_CYCLES        434u  /* the configuration passes codes 1 to 7 */
 #define UDC_DERIVE_RANGE_CYCLES  23u   /* it fails one of codes 1 to 7 */
 
 /* IRQ_STATUS AND IRQ_ENABLE */
