@@ -13,6 +13,7 @@ module udc_ife
     input  logic                         cfg_ife_start_ok,
     input  logic                         cfg_ife_start_drop,
     input  logic                         cfg_ife_set_id,
+    input  logic          [LatencyW-1:0] cfg_ife_start_latency,
     output logic                         ife_cfg_start,
     output logic          [NumCores-1:0] ife_core_group_valid,
     output udc_sgroup_t   [NumCores-1:0] ife_core_group,
@@ -41,6 +42,7 @@ module udc_ife
   logic       [      ColW-1:0]           col_q;
   logic       [PicHeightW-1:0]           pic_line_q;
   logic                                  framing_q;
+  logic       [  LatencyW-1:0]           hold_left_q;
 
   // verilator lint_off UNUSEDSIGNAL
   udc_cfg_t                              cfg;
@@ -51,6 +53,9 @@ module udc_ife
   logic                                  frame_last;
   logic                                  admit;
   logic                                  outside;
+  logic                                  frame_end;
+  logic                                  hold_done;
+  logic                                  sof_take;
   logic                                  sof_blocked;
   logic                                  accept;
   logic                                  start;
@@ -88,10 +93,11 @@ module udc_ife
 
   // tready looks at tuser, because a start of frame must stay on the bus
   // until it can be taken. Inside a frame it ends the frame and waits for the
-  // padding, outside a frame it waits for the set decision. The synchronized
-  // reset gates tready directly, so the port is low in reset and takes a beat
-  // in the first cycle after the release.
-  assign sof_blocked = !outside || (!cfg_ife_start_ok && !cfg_ife_start_drop);
+  // padding, outside a frame it waits for the set decision and the hold. The
+  // synchronized reset gates tready directly, so the port is low in reset and
+  // takes a beat in the first cycle after the release.
+  assign sof_take = cfg_ife_start_drop || (cfg_ife_start_ok && hold_done);
+  assign sof_blocked = !outside || !sof_take;
   assign s_axis_tready = rst_n && !(s_axis_tuser && sof_blocked) && ((state_q != StFrame) || admit);
 
   assign accept = s_axis_tvalid && s_axis_tready;
@@ -165,6 +171,22 @@ module udc_ife
   end
 
   assign ife_stat_framing = framing_q;
+
+  // START HOLD
+  // A start under a smaller D than the previous frame's waits until D_prev - D
+  // cycles after that frame's last beat or padding beat, so the older frame's
+  // tail cannot make it late. The count holds D_prev - 1 in the cycle after
+  // that beat. Dropped frames neither wait nor restart it.
+  assign frame_end = advance && frame_last;
+  assign hold_done = (hold_left_q <= cfg_ife_start_latency);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_left_q <= '0;
+    end else if (frame_end || (hold_left_q != '0)) begin
+      hold_left_q <= frame_end ? cfg.latency - 1'b1 : hold_left_q - 1'b1;
+    end
+  end
 
   // POSITION OF THE NEXT BEAT
   // The start beat is beat 0 of column 0, so the count resumes at beat 1.

@@ -16,6 +16,7 @@ module udc_ife_chk
     input logic                                       s_axis_tlast,
     input logic                                       cfg_ife_start_ok,
     input logic                                       cfg_ife_start_drop,
+    input logic          [LatencyW-1:0]               cfg_ife_start_latency,
     input logic                                       ife_cfg_start,
     input logic          [NumCores-1:0]               ife_core_group_valid,
     input udc_sgroup_t   [NumCores-1:0]               ife_core_group,
@@ -23,6 +24,7 @@ module udc_ife_chk
     input logic                                       ife_stat_framing,
     input logic                                       frame_set_q,
     input logic          [    ColW-1:0]               col_q,
+    input logic                                       frame_last,
     input logic                                       frame_beat,
     input logic                                       pad_beat,
     input logic                                       outside,
@@ -41,24 +43,43 @@ module udc_ife_chk
   localparam int unsigned DealWords = DealPixels / BeatPix;
   localparam int unsigned GroupSlots = 2;
   localparam int unsigned FrameSlots = 2;
+  localparam int unsigned SinceW = LatencyW + 1;
+
+  // RESET SEEN
+  // Flops start random, so no property is evaluated before the first reset. The initial
+  // value serves simulation only, and nothing in the design relies on it.
+  logic reset_seen_q;
+  logic checks_off;
+  logic checks_rst_n;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checks_off   = !rst_n || !reset_seen_q;
+  assign checks_rst_n = !checks_off;
 
   // PIXEL INPUT
   udc_handshake_chk #(
       .Width(InBeatW + 2)
   ) u_axis_chk (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(checks_rst_n),
       .valid(s_axis_tvalid),
       .ready(s_axis_tready),
       .data ({s_axis_tdata, s_axis_tuser, s_axis_tlast})
   );
 
   ready_low_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
+  assert property (@(posedge clk) disable iff (!reset_seen_q) !rst_n |-> !s_axis_tready)
   else $error("s_axis_tready high in reset");
 
   ready_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axis_tready))
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(s_axis_tready))
   else $error("s_axis_tready unknown");
 
   logic [OccW-1:0] deal_limit;
@@ -68,32 +89,85 @@ module udc_ife_chk
   assign col_occ    = occ_q[col_q];
 
   admission_a :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_beat || pad_beat |-> col_occ < deal_limit)
+  assert property (@(posedge clk) disable iff (checks_off) frame_beat || pad_beat |-> col_occ < deal_limit)
   else $error("beat dealt to a column at its admission limit");
 
   sof_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       s_axis_tready && s_axis_tuser |-> outside && (cfg_ife_start_ok || cfg_ife_start_drop))
   else $error("start of frame taken without a set decision");
 
   // START HANDSHAKE
   start_decision_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cfg_ife_start_ok && cfg_ife_start_drop))
+  assert property (@(posedge clk) disable iff (checks_off) !(cfg_ife_start_ok && cfg_ife_start_drop))
   else $error("start_ok and start_drop together");
 
   start_pulse_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ife_cfg_start |-> cfg_ife_start_ok && s_axis_tvalid && s_axis_tready && s_axis_tuser)
   else $error("ife_cfg_start without an accepted start of frame");
 
   start_taken_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       s_axis_tvalid && s_axis_tready && s_axis_tuser && cfg_ife_start_ok |-> ife_cfg_start)
   else $error("start of frame accepted with start_ok but not bound");
 
   framing_pulse_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ife_stat_framing |=> !ife_stat_framing)
+  assert property (@(posedge clk) disable iff (checks_off) ife_stat_framing |=> !ife_stat_framing)
   else $error("framing error pulse longer than a cycle");
+
+  // START HOLD
+  // Cycles since the last beat or padding beat of the previous bound frame,
+  // and that frame's D. A start with start_ok is due exactly when the new D
+  // covers what is left of D_prev.
+  logic                frame_end;
+  logic                prev_valid_frame_q;
+  logic [  SinceW-1:0] since_q;
+  logic [LatencyW-1:0] prev_latency_q;
+  logic                hold_over;
+  logic                sof_offered;
+
+  assign frame_end = (frame_beat || pad_beat) && frame_last;
+  assign hold_over = !prev_valid_frame_q ||
+      ((SinceW + 1)'(since_q) + (SinceW + 1)'(cfg_ife_start_latency) >= (SinceW + 1)'(prev_latency_q));
+  assign sof_offered = s_axis_tvalid && s_axis_tuser && outside && cfg_ife_start_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_frame_q <= 1'b0;
+      since_q            <= '0;
+      prev_latency_q     <= '0;
+    end else begin
+      if (frame_end) begin
+        prev_valid_frame_q <= 1'b1;
+        prev_latency_q     <= cfg_sets[frame_set_q].latency;
+        since_q            <= SinceW'(1);
+      end else if (since_q != '1) begin
+        since_q <= since_q + 1'b1;
+      end
+    end
+  end
+
+  hold_kept_a :
+  assert property (@(posedge clk) disable iff (checks_off) ife_cfg_start |-> hold_over)
+  else $error("start of frame taken before the previous frame's D_prev - D");
+
+  hold_exact_a :
+  assert property (@(posedge clk) disable iff (checks_off) sof_offered && hold_over |-> s_axis_tready)
+  else $error("start of frame held past the previous frame's D_prev - D");
+
+  drop_no_hold_a :
+  assert property (@(posedge clk) disable iff (checks_off)
+      s_axis_tvalid && s_axis_tuser && outside && cfg_ife_start_drop |-> s_axis_tready)
+  else $error("dropped frame held at its start");
+
+  hold_latency_a :
+  assert property (@(posedge clk) disable iff (checks_off)
+      frame_end |-> cfg_sets[frame_set_q].latency != '0)
+  else $error("frame bound to a set with no latency");
+
+  hold_wait_c :
+  cover property (@(posedge clk) disable iff (checks_off) sof_offered && !hold_over ##1 ife_cfg_start);
 
   // DEAL BUFFERS AND GROUP STREAM
   udc_gtag_t [NumCores-1:0]               group_tag;
@@ -119,104 +193,104 @@ module udc_ife_chk
 
     // Occupancy
     occ_range_a :
-    assert property (@(posedge clk) disable iff (!rst_n) occ_q[col] <= OccW'(DealPixels))
+    assert property (@(posedge clk) disable iff (checks_off) occ_q[col] <= OccW'(DealPixels))
     else $error("column %0d: deal occupancy above the physical size", col);
 
     occ_underflow_a :
-    assert property (@(posedge clk) disable iff (!rst_n) ife_core_group_valid[col] |-> occ_q[col] >= issued[col])
+    assert property (@(posedge clk) disable iff (checks_off) ife_core_group_valid[col] |-> occ_q[col] >= issued[col])
     else $error("column %0d: group issued from pixels never accepted", col);
 
     ram_words_a :
-    assert property (@(posedge clk) disable iff (!rst_n) words[col] <= WordPtrW'(DealWords))
+    assert property (@(posedge clk) disable iff (checks_off) words[col] <= WordPtrW'(DealWords))
     else $error("column %0d: deal RAM overrun", col);
 
     ram_full_write_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         ram_we[col] |-> words[col] < WordPtrW'(DealWords))
     else $error("column %0d: write into a full deal RAM", col);
 
     ram_empty_read_a :
-    assert property (@(posedge clk) disable iff (!rst_n) ram_re[col] |-> words[col] != '0)
+    assert property (@(posedge clk) disable iff (checks_off) ram_re[col] |-> words[col] != '0)
     else $error("column %0d: read of an empty deal RAM", col);
 
     group_slots_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         CountW'(join_valid_q[col]) + slot_count_q[col] <= CountW'(GroupSlots))
     else $error("column %0d: group queue overflow", col);
 
     group_underflow_a :
-    assert property (@(posedge clk) disable iff (!rst_n) ife_core_group_valid[col] |-> slot_count_q[col] != '0)
+    assert property (@(posedge clk) disable iff (checks_off) ife_core_group_valid[col] |-> slot_count_q[col] != '0)
     else $error("column %0d: group issued[col] from an empty queue", col);
 
     frame_overflow_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         frame_push[col] |-> frame_count_q[col] < CountW'(FrameSlots))
     else $error("column %0d: frame queue overflow", col);
 
     frame_underflow_a :
-    assert property (@(posedge clk) disable iff (!rst_n) frame_pop[col] |-> frame_count_q[col] != '0)
+    assert property (@(posedge clk) disable iff (checks_off) frame_pop[col] |-> frame_count_q[col] != '0)
     else $error("column %0d: frame queue underflow", col);
 
     // Cadence and stop
     cadence_three_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         ife_core_group_valid[col] && group_tag[col].last_pix == 2'd2 |=> !ife_core_group_valid[col] ##1 !ife_core_group_valid[col])
     else $error("column %0d: group less than 3 cycles after a full group", col);
 
     cadence_two_a :
-    assert property (@(posedge clk) disable iff (!rst_n) ife_core_group_valid[col] && group_tag[col].last_pix == 2'd1 |=> !ife_core_group_valid[col])
+    assert property (@(posedge clk) disable iff (checks_off) ife_core_group_valid[col] && group_tag[col].last_pix == 2'd1 |=> !ife_core_group_valid[col])
     else $error("column %0d: group 1 cycle after a 2-pixel group", col);
 
     no_issue_in_stop_a :
-    assert property (@(posedge clk) disable iff (!rst_n) !(ife_core_group_valid[col] && rbuf_ife_stop[col]))
+    assert property (@(posedge clk) disable iff (checks_off) !(ife_core_group_valid[col] && rbuf_ife_stop[col]))
     else $error("column %0d: group issued[col] during stop", col);
 
     // Tag fields
     tag_line_first_a :
-    assert property (@(posedge clk) disable iff (!rst_n) ife_core_group_valid[col] |-> group_tag[col].line_first == (group_tag[col].group == '0))
+    assert property (@(posedge clk) disable iff (checks_off) ife_core_group_valid[col] |-> group_tag[col].line_first == (group_tag[col].group == '0))
     else $error("column %0d: line_first disagrees with group", col);
 
     tag_line_last_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         ife_core_group_valid[col] |-> group_tag[col].line_last == (group_tag[col].group == group_cfg[col].groups - 1'b1))
     else $error("column %0d: line_last disagrees with group", col);
 
     tag_first_line_a :
-    assert property (@(posedge clk) disable iff (!rst_n) ife_core_group_valid[col] |-> group_tag[col].first_line == (group_tag[col].line == '0))
+    assert property (@(posedge clk) disable iff (checks_off) ife_core_group_valid[col] |-> group_tag[col].first_line == (group_tag[col].line == '0))
     else $error("column %0d: first_line disagrees with line", col);
 
     tag_slice_first_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         ife_core_group_valid[col] |-> group_tag[col].slice_first == (group_tag[col].line_first && group_tag[col].first_line))
     else $error("column %0d: slice_first off the first group of a slice", col);
 
     tag_slice_last_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         ife_core_group_valid[col] |-> group_tag[col].slice_last == (group_tag[col].line_last && group_tag[col].line == LineW'(group_cfg[col].slice_height - 1'b1)))
     else $error("column %0d: slice_last off the last group of a slice", col);
 
     tag_frame_first_a :
-    assert property (@(posedge clk) disable iff (!rst_n) ife_core_group_valid[col] && group_tag[col].frame_first |-> group_tag[col].slice_first)
+    assert property (@(posedge clk) disable iff (checks_off) ife_core_group_valid[col] && group_tag[col].frame_first |-> group_tag[col].slice_first)
     else $error("column %0d: frame_first off a slice start", col);
 
     tag_frame_last_a :
-    assert property (@(posedge clk) disable iff (!rst_n) ife_core_group_valid[col] && group_tag[col].frame_last |-> group_tag[col].slice_last)
+    assert property (@(posedge clk) disable iff (checks_off) ife_core_group_valid[col] && group_tag[col].frame_last |-> group_tag[col].slice_last)
     else $error("column %0d: frame_last off a slice end", col);
 
     tag_last_pix_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         ife_core_group_valid[col] |-> group_tag[col].line_last ? (group_tag[col].last_pix ==
         2'(group_cfg[col].slice_width - SliceWidthW'(GroupPix) * SliceWidthW'(group_cfg[col].groups - 1'b1) - 1'b1)) :
         (group_tag[col].last_pix == 2'd2))
     else $error("column %0d: last_pix disagrees with the line", col);
 
     tag_chroma_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         ife_core_group_valid[col] && group_cfg[col].chroma == Chroma444 |-> group_tag[col].chroma_lines == 2'b11)
     else $error("column %0d: chroma_lines in 4:4:4", col);
 
     tag_column_a :
-    assert property (@(posedge clk) disable iff (!rst_n) ife_core_group_valid[col] |-> 3'(unsigned'(col)) < group_cfg[col].slice_cols)
+    assert property (@(posedge clk) disable iff (checks_off) ife_core_group_valid[col] |-> 3'(unsigned'(col)) < group_cfg[col].slice_cols)
     else $error("column %0d: group of a column outside the frame", col);
 
     // Sample range in coded space
@@ -227,7 +301,7 @@ module udc_ife_chk
         assign depth = (BpcW + 1)'(group_cfg[col].bpc) + (BpcW + 1)'(comp != 0 && !group_cfg[col].ycbcr);
 
         sample_range_a :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (checks_off)
             ife_core_group_valid[col] |-> (ife_core_group[col].pix[pix][comp] >> depth) == '0)
         else $error("column %0d: sample outside its coded depth", col);
       end
@@ -249,51 +323,51 @@ module udc_ife_chk
     end
 
     order_frame_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         ife_core_group_valid[col] && prev_valid_q[col] |-> group_tag[col].frame_first == prev_tag_q[col].frame_last)
     else $error("column %0d: frame boundary out of order", col);
 
     order_set_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         ife_core_group_valid[col] && prev_valid_q[col] && !prev_tag_q[col].frame_last |-> group_tag[col].set_id == prev_tag_q[col].set_id)
     else $error("column %0d: set changed inside a frame", col);
 
     order_slice_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         ife_core_group_valid[col] && prev_valid_q[col] |-> group_tag[col].slice_first == prev_tag_q[col].slice_last)
     else $error("column %0d: slice boundary out of order", col);
 
     order_line_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         ife_core_group_valid[col] && prev_valid_q[col] |-> group_tag[col].line_first == prev_tag_q[col].line_last)
     else $error("column %0d: line boundary out of order", col);
 
     order_group_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         ife_core_group_valid[col] && prev_valid_q[col] && !prev_tag_q[col].line_last |->
         group_tag[col].group == prev_tag_q[col].group + 1'b1 && group_tag[col].line == prev_tag_q[col].line)
     else $error("column %0d: group skipped inside a line", col);
 
     order_next_line_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         ife_core_group_valid[col] && prev_valid_q[col] && prev_tag_q[col].line_last && !prev_tag_q[col].slice_last |->
         group_tag[col].line == prev_tag_q[col].line + 1'b1)
     else $error("column %0d: line skipped inside a slice", col);
 
     // COVERAGE
     short_group_c :
-    cover property (@(posedge clk) disable iff (!rst_n) ife_core_group_valid[col] && group_tag[col].last_pix == 2'd0 ##1 ife_core_group_valid[col]);
+    cover property (@(posedge clk) disable iff (checks_off) ife_core_group_valid[col] && group_tag[col].last_pix == 2'd0 ##1 ife_core_group_valid[col]);
 
     stop_hold_c :
-    cover property (@(posedge clk) disable iff (!rst_n) rbuf_ife_stop[col] && slot_count_q[col] != '0);
+    cover property (@(posedge clk) disable iff (checks_off) rbuf_ife_stop[col] && slot_count_q[col] != '0);
   end
 
   sof_wait_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (checks_off)
       s_axis_tvalid && s_axis_tuser && !s_axis_tready ##1 ife_cfg_start);
 
   framing_c :
-  cover property (@(posedge clk) disable iff (!rst_n) ife_stat_framing);
+  cover property (@(posedge clk) disable iff (checks_off) ife_stat_framing);
 
 endmodule
 
@@ -308,6 +382,7 @@ bind udc_ife udc_ife_chk u_ife_chk (
     .s_axis_tlast(s_axis_tlast),
     .cfg_ife_start_ok(cfg_ife_start_ok),
     .cfg_ife_start_drop(cfg_ife_start_drop),
+    .cfg_ife_start_latency(cfg_ife_start_latency),
     .ife_cfg_start(ife_cfg_start),
     .ife_core_group_valid(ife_core_group_valid),
     .ife_core_group(ife_core_group),
@@ -315,6 +390,7 @@ bind udc_ife udc_ife_chk u_ife_chk (
     .ife_stat_framing(ife_stat_framing),
     .frame_set_q(frame_set_q),
     .col_q(col_q),
+    .frame_last(frame_last),
     .frame_beat(frame_beat),
     .pad_beat(pad_beat),
     .outside(outside),
