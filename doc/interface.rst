@@ -58,7 +58,9 @@ frame has ``tuser``. Lines can follow each other with no idle cycle. The input
 is stalled (``s_axis_tready`` low) only when the deal buffer of the column
 being fed has reached its admission limit (``dlim`` pixels), when a rate buffer
 has run out of physical space, when a start of frame waits for a free active
-set or for the padding of a broken frame, and during reset. With four slice
+set, for the padding of a broken frame or for the hold after a frame whose set
+has a larger ``D`` (see the specification's latency section), and during
+reset. With four slice
 columns, lines of ``pic_width / 4`` beats arriving at full rate and a link that
 accepts the configured rate, the input is never stalled.
 
@@ -260,8 +262,10 @@ frame                                       takes the older ready set and the
 pending write and end of derivation         independent; the snapshot is not
                                             touched
 W1C clear and a new event on the same bit   the bit stays set
-a frame's last packet and a start of        the start of frame may take the
-frame that waits for a free set             freed set in the next cycle
+a frame's last packet and a start of        the start of frame can be accepted
+frame that waits for a free set             from the second cycle after the
+                                            cycle in which the frame's last
+                                            beat is accepted on ``m_axis``
 ==========================================  ====================================
 
 Timing of configuration events

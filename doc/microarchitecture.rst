@@ -37,6 +37,7 @@ Signal                     Dir     Meaning
 ``cfg_ife_start_ok``       cfg>ife  a ready, enabled set and a free slot exist
 ``cfg_ife_start_drop``     cfg>ife  no valid set, or the ready set is disabled
 ``cfg_ife_set_id``         cfg>ife  slot the next frame will take
+``cfg_ife_start_latency``  cfg>ife  ``D`` of the ready set, for the start hold
 ``ife_cfg_start``          ife>cfg  pulse: a start of frame was accepted with
                                     ``cfg_ife_start_ok``; the ready set is copied into
                                     the slot in this cycle
