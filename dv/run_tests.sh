@@ -3,28 +3,88 @@ set -uo pipefail
 
 cd "$(dirname "${BASH_SOURCE[0]}")/.."
 ROOT=$(pwd)
-BUILD=${BUILD:-build}
-case "$BUILD" in
-  /*) TB=$BUILD/tb ;;
-  *) TB=$ROOT/$BUILD/tb ;;
-esac
 CASES=$ROOT/dv/tests/cases
-KNOWN=$ROOT/dv/tests/known_issues.txt
+KNOWN=${KNOWN_ISSUES:-$ROOT/dv/tests/known_issues.txt}
 JOBS=${JOBS:-$(nproc)}
 SEED=${SEED:-1}
 TEST_TIMEOUT=${TEST_TIMEOUT:-1500}
 
-mkdir -p "$TB/logs" "$TB/frames" "$TB/out"
-rm -f "$TB"/logs/*.log "$TB"/logs/*.rc
+usage() {
+  echo "usage: run_tests.sh [--only TEST]... [--rtl DIR]" >&2
+  echo "  TEST is a case name, unit or unit/<rc|loop|smux>" >&2
+  exit 2
+}
 
-mapfile -t tests < <(find "$CASES" -name '*.case' -printf '%f\n' | sed 's/\.case$//' | sort)
+only=()
+rtl_arg=""
+while [[ $# -gt 0 ]]; do
+  case $1 in
+    --only) [[ $# -ge 2 ]] || usage; only+=("$2"); shift 2 ;;
+    --rtl) [[ $# -ge 2 ]] || usage; rtl_arg=$2; shift 2 ;;
+    *) usage ;;
+  esac
+done
+
+BUILD=${BUILD:-build}
+case "$BUILD" in
+  /*) build_dir=$BUILD ;;
+  *) build_dir=$ROOT/$BUILD ;;
+esac
+
+# Another RTL tree builds into folders of its own, named after its path, so
+# that runs on different trees never share objects, logs or results.
+if [[ -n $rtl_arg ]]; then
+  if [[ ! -d $rtl_arg ]]; then
+    echo "test: --rtl $rtl_arg is not a directory" >&2
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  RTL=$(cd "$rtl_arg" && pwd)
+  key=$(printf '%s' "$RTL" | cksum | cut -d' ' -f1)
+  TB=$build_dir/tb-rtl-$key
+  UNIT_BUILD=$build_dir/unit-rtl-$key
+else
+  RTL=$ROOT/rtl
+  TB=$build_dir/tb
+  UNIT_BUILD=$build_dir/unit
+fi
+
+mkdir -p "$TB/logs" "$TB/frames" "$TB/out" "$TB/lists"
+rm -f "$TB"/logs/*.log "$TB"/logs/*.rc "$TB"/logs/unit.txt
+
+mapfile -t all_tests < <(find "$CASES" -name '*.case' -printf '%f\n' | sed 's/\.case$//' | sort)
+
+# SELECTION
+run_unit=1
+unit_only=()
+unknown=()
+tests=("${all_tests[@]}")
+if [[ ${#only[@]} -gt 0 ]]; then
+  tests=()
+  run_unit=0
+  for name in "${only[@]}"; do
+    if [[ -f $CASES/$name.case ]]; then
+      [[ " ${tests[*]} " == *" $name "* ]] || tests+=("$name")
+    elif [[ $name == unit ]]; then
+      run_unit=1
+    elif [[ $name == unit/rc || $name == unit/loop || $name == unit/smux ]]; then
+      run_unit=1
+      unit_only+=(--only "${name#unit/}")
+    else
+      unknown+=("$name")
+    fi
+  done
+  # a request for the whole unit set wins over single unit tests
+  [[ " ${only[*]} " == *" unit "* ]] && unit_only=()
+fi
 
 # Heavy cases start first so that the parallel runs end together.
-order=(corpus_8bpp timeline_sweep zero_stall_4096 latency_l1024 zero_stall_noise_6bpp latency_line_gap
-  latency_noise_start backpressure_long backpressure_line_end)
+order=(corpus_8bpp timeline_sweep zero_stall_4096 latency_l1024 frames_smaller_d latency_columns_l256
+  zero_stall_noise_6bpp latency_line_gap noise_6bpp_permissive latency_noise_start backpressure_long
+  backpressure_line_end)
 ordered=()
 for name in "${order[@]}"; do
-  [[ -f $CASES/$name.case ]] && ordered+=("$name")
+  [[ " ${tests[*]} " == *" $name "* ]] && ordered+=("$name")
 done
 for name in "${tests[@]}"; do
   [[ " ${order[*]} " == *" $name "* ]] || ordered+=("$name")
@@ -38,109 +98,178 @@ if [[ -f $KNOWN ]]; then
   done <"$KNOWN"
 fi
 
-# Every test fails with the reason when the flow cannot get as far as running it.
+passed=0
+failed=0
+
+# One result line; a test on the known-issues list does not count
+report() {
+  local verdict=$1 name=$2 figures=$3
+  if [[ -n ${known[$name]+x} ]]; then
+    if [[ $verdict == PASS ]]; then
+      printf 'PASS       %-24s %s [listed as a known issue, now passes]\n' "$name" "$figures"
+    else
+      printf 'KNOWN-FAIL %-24s %s [%s]\n' "$name" "$figures" "${known[$name]}"
+    fi
+    return
+  fi
+  printf '%-10s %-24s %s\n' "$verdict" "$name" "$figures"
+  if [[ $verdict == PASS ]]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+}
+
+# Every selected test fails with the reason when the flow cannot get as far as running it.
 fail_all() {
   local reason=$1
-  local failed=0
-  local passed=0
-  for name in "${ordered[@]}"; do
-    if [[ -n ${known[$name]+x} ]]; then
-      printf 'KNOWN-FAIL %-24s %s (%s)\n' "$name" "$reason" "${known[$name]}"
-    else
-      printf 'FAIL       %-24s %s\n' "$name" "$reason"
-      failed=$((failed + 1))
-    fi
-  done
+  for name in "${ordered[@]}"; do report FAIL "$name" "$reason"; done
+  for name in "${unknown[@]}"; do report FAIL "$name" "no such test"; done
+  if [[ $run_unit -eq 1 ]]; then report FAIL unit "$reason"; fi
   echo "$passed passed, $failed failed"
   exit 1
 }
 
 # TOOLS
-for tool in verilator ffmpeg g++ make; do
+for tool in verilator ffmpeg g++ make cksum; do
   command -v "$tool" >/dev/null || fail_all "$tool is not on PATH"
 done
 
-# MODEL LIBRARY
-echo "test: building the model library"
-if ! make -s -C "$ROOT/dv/model" BUILD="$TB/model" "$TB/model/libudc_model.a" >"$TB/logs/model_build.txt" 2>&1; then
-  tail -20 "$TB/logs/model_build.txt"
-  fail_all "model library does not build"
-fi
-
-# HARNESS
-echo "test: building the harness with Verilator"
-verilator_flags=(
-  --cc --exe --build -O2 -j "$JOBS"
-  --assert --x-assign unique --x-initial unique --x-initial-edge
-  --top-module udc_tb_top -Mdir "$TB/obj" -o udc_tb
-  "$ROOT/rtl/lint_waivers.vlt"
-  -f "$ROOT/rtl/udc_top.f" -f "$ROOT/rtl/chk/udc_chk.f"
-  "$ROOT/dv/tb/udc_tb_top.sv"
-)
-for source in "$ROOT"/dv/tb/*.cpp; do
-  verilator_flags+=("$source")
+# FILE LISTS
+# The lists name sources relative to the repository root (rtl/...). They are
+# read from the tree under test and pointed at it.
+for list in udc_top.f chk/udc_chk.f; do
+  [[ -f $RTL/$list ]] || fail_all "file list $RTL/$list is missing"
+  sed -e "s#^+incdir+rtl\$#+incdir+$RTL#" -e "s#^+incdir+rtl/#+incdir+$RTL/#" -e "s#^rtl/#$RTL/#" \
+    "$RTL/$list" >"$TB/lists/$(basename "$list")"
 done
-verilator_flags+=(
-  -CFLAGS "-std=c++17 -I$ROOT/dv/model -I$ROOT/dv/tb"
-  -LDFLAGS "$TB/model/libudc_model.a"
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-)
-build_start=$SECONDS
-if ! (cd "$ROOT" && verilator "${verilator_flags[@]}") >"$TB/logs/verilator_build.txt" 2>&1; then
-  grep -E '%Error|error:' "$TB/logs/verilator_build.txt" | head -20
-  fail_all "harness does not build (see $TB/logs/verilator_build.txt)"
-fi
-echo "test: harness built in $((SECONDS - build_start)) s"
+missing=$(grep -h -v -e '^[+-]' -e '^//' -e '^#' -e '^[[:space:]]*$' "$TB/lists/udc_top.f" "$TB/lists/udc_chk.f" |
+  while read -r file; do [[ -f $file ]] || echo "$file"; done)
+[[ -z $missing ]] || fail_all "sources named in the file lists are missing: $(echo $missing)"
+[[ -f $RTL/lint_waivers.vlt ]] || fail_all "$RTL/lint_waivers.vlt is missing"
 
-# FRAMES
-echo "test: generating the corpus frames with ffmpeg"
+echo "test: RTL from $RTL, build in $TB, $JOBS jobs"
+total_start=$SECONDS
+
 frame_errors=0
-while read -r name size pix_fmt graph; do
-  [[ -z $name || $name == \#* ]] && continue
-  out=$TB/frames/$name.raw
-  if ! ffmpeg -nostdin -v error -f lavfi -i "$graph" -frames:v 1 -pix_fmt "$pix_fmt" -f rawvideo -y "$out" \
-    >"$TB/logs/frame_$name.txt" 2>&1; then
-    echo "test: frame $name failed: $(head -3 "$TB/logs/frame_$name.txt" | tr '\n' ' ')"
-    frame_errors=$((frame_errors + 1))
-    rm -f "$out"
-    continue
+if [[ ${#ordered[@]} -gt 0 ]]; then
+  # MODEL LIBRARY
+  echo "test: building the model library"
+  if ! make -s -C "$ROOT/dv/model" BUILD="$TB/model" "$TB/model/libudc_model.a" -j "$JOBS" \
+    >"$TB/logs/model_build.txt" 2>&1; then
+    tail -20 "$TB/logs/model_build.txt"
+    fail_all "model library does not build"
   fi
-  width=${size%x*}
-  height=${size#*x}
-  if [[ $(stat -c %s "$out") -ne $((width * height * 6)) ]]; then
-    echo "test: frame $name has the wrong size"
-    frame_errors=$((frame_errors + 1))
-    rm -f "$out"
-  fi
-done <"$CASES/corpus.txt"
 
-# HARNESS SELF-CHECK
-if ! "$TB/obj/udc_tb" --selfcheck --corpus "$CASES/corpus.txt" --frames "$TB/frames" >"$TB/logs/selfcheck.txt" 2>&1; then
-  grep -v '^\[' "$TB/logs/selfcheck.txt" | head -20
-  fail_all "harness self-check against the model failed"
+  # HARNESS
+  # Verilator rewrites every generated file, so files whose text did not change
+  # get their old times back and make compiles only what the change touched.
+  echo "test: building the harness with Verilator"
+  build_start=$SECONDS
+  obj=$TB/obj
+  mkdir -p "$obj"
+  keep=$(mktemp -d)
+  trap 'rm -rf "$keep"' EXIT
+  find "$obj" -maxdepth 1 -type f \( -name '*.cpp' -o -name '*.h' -o -name '*.mk' \) -exec cp -p {} "$keep/" \;
+  verilator_flags=(
+    --cc --exe
+    --assert --x-assign unique --x-initial unique --x-initial-edge
+    --top-module udc_tb_top -Mdir "$obj" -o udc_tb
+    "$RTL/lint_waivers.vlt"
+    -f "$TB/lists/udc_top.f" -f "$TB/lists/udc_chk.f"
+    "$ROOT/dv/tb/udc_tb_top.sv"
+  )
+  for source in "$ROOT"/dv/tb/*.cpp; do
+    verilator_flags+=("$source")
+  done
+  verilator_flags+=(
+    -CFLAGS "-std=c++17 -I$ROOT/dv/model -I$ROOT/dv/tb"
+    -LDFLAGS "$TB/model/libudc_model.a"
+  )
+  if ! (cd "$ROOT" && verilator "${verilator_flags[@]}") >"$TB/logs/verilator_build.txt" 2>&1; then
+    grep -E '%Error|error:' "$TB/logs/verilator_build.txt" | head -20
+    fail_all "harness does not build (see $TB/logs/verilator_build.txt)"
+  fi
+  for old in "$keep"/*; do
+    [[ -f $old ]] || continue
+    new=$obj/$(basename "$old")
+    if [[ -f $new ]] && cmp -s "$old" "$new"; then
+      touch -r "$old" "$new"
+    fi
+  done
+  rm -f "$obj/udc_tb"
+  if ! make -C "$obj" -f Vudc_tb_top.mk -j "$JOBS" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 udc_tb \
+    >>"$TB/logs/verilator_build.txt" 2>&1; then
+    grep -E '%Error|error:' "$TB/logs/verilator_build.txt" | head -20
+    fail_all "harness does not build (see $TB/logs/verilator_build.txt)"
+  fi
+  echo "test: harness built in $((SECONDS - build_start)) s"
+
+  # FRAMES
+  # A frame is generated again whenever its corpus line changes.
+  echo "test: generating the corpus frames with ffmpeg"
+  while read -r name size pix_fmt graph; do
+    [[ -z $name || $name == \#* ]] && continue
+    out=$TB/frames/$name.raw
+    line="$size $pix_fmt $graph"
+    width=${size%x*}
+    height=${size#*x}
+    if [[ -f $out && -f $out.line && "$(cat "$out.line")" == "$line" ]] &&
+      [[ $(stat -c %s "$out") -eq $((width * height * 6)) ]]; then
+      continue
+    fi
+    rm -f "$out" "$out.line"
+    if ! ffmpeg -nostdin -v error -f lavfi -i "$graph" -frames:v 1 -pix_fmt "$pix_fmt" -f rawvideo -y "$out" \
+      >"$TB/logs/frame_$name.txt" 2>&1; then
+      echo "test: frame $name failed: $(head -3 "$TB/logs/frame_$name.txt" | tr '\n' ' ')"
+      frame_errors=$((frame_errors + 1))
+      rm -f "$out"
+      continue
+    fi
+    if [[ $(stat -c %s "$out") -ne $((width * height * 6)) ]]; then
+      echo "test: frame $name has the wrong size"
+      frame_errors=$((frame_errors + 1))
+      rm -f "$out"
+      continue
+    fi
+    printf '%s' "$line" >"$out.line"
+  done <"$CASES/corpus.txt"
+
+  # HARNESS SELF-CHECK
+  if ! "$obj/udc_tb" --selfcheck --corpus "$CASES/corpus.txt" --frames "$TB/frames" >"$TB/logs/selfcheck.txt" 2>&1; then
+    grep -v '^\[' "$TB/logs/selfcheck.txt" | head -20
+    fail_all "harness self-check against the model failed"
+  fi
+  echo "test: harness self-check against the model passed"
+
+  # RUNS
+  echo "test: running ${#ordered[@]} tests on $JOBS jobs"
+  run_one() {
+    local name=$1
+    local out=$TB/out/$name
+    mkdir -p "$out"
+    timeout "$TEST_TIMEOUT" "$TB/obj/udc_tb" --case "$CASES/$name.case" --corpus "$CASES/corpus.txt" \
+      --frames "$TB/frames" --out "$out" --seed "$SEED" +verilator+rand+reset+2 "+verilator+seed+$SEED" \
+      >"$TB/logs/$name.log" 2>&1
+    echo $? >"$TB/logs/$name.rc"
+  }
+  export -f run_one
+  export TB CASES SEED TEST_TIMEOUT
+  run_start=$SECONDS
+  printf '%s\n' "${ordered[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_one {}'
+  echo "test: runs took $((SECONDS - run_start)) s"
 fi
-echo "test: harness self-check against the model passed"
 
-# RUNS
-echo "test: running ${#ordered[@]} tests on $JOBS jobs"
-run_one() {
-  local name=$1
-  local out=$TB/out/$name
-  mkdir -p "$out"
-  timeout "$TEST_TIMEOUT" "$TB/obj/udc_tb" --case "$CASES/$name.case" --corpus "$CASES/corpus.txt" \
-    --frames "$TB/frames" --out "$out" --seed "$SEED" +verilator+rand+reset+2 "+verilator+seed+$SEED" \
-    >"$TB/logs/$name.log" 2>&1
-  echo $? >"$TB/logs/$name.rc"
-}
-export -f run_one
-export TB CASES SEED TEST_TIMEOUT
-run_start=$SECONDS
-printf '%s\n' "${ordered[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_one {}'
-echo "test: runs took $((SECONDS - run_start)) s"
+# UNIT TESTS
+if [[ $run_unit -eq 1 ]]; then
+  unit_start=$SECONDS
+  bash "$ROOT/dv/unit/run_unit_tests.sh" --build "$UNIT_BUILD" --jobs "$JOBS" --rtl "$RTL" "${unit_only[@]}" \
+    >"$TB/logs/unit.txt" 2>&1
+  echo $? >"$TB/logs/unit.rc"
+  echo "test: unit tests took $((SECONDS - unit_start)) s"
+fi
 
 # RESULTS
-passed=0
-failed=0
 echo "test: results"
 for name in "${ordered[@]}"; do
   log=$TB/logs/$name.log
@@ -156,35 +285,42 @@ for name in "${ordered[@]}"; do
   else
     figures="no result (exit $rc, see $log): $(grep -m1 -iE 'error|abort|fault' "$log" 2>/dev/null)"
   fi
-  # name the first checker assertion; those in the first evaluation are random power-up state
+  # name the first failed checker assertion
   if [[ $figures == *"checker assertion"* ]]; then
-    first_sva=$(grep -m1 -E '^\[[1-9][0-9]*\] %Error' "$log" | sed 's/^\[[0-9]*\] %Error: //')
+    first_sva=$(grep -m1 '%Error' "$log" | sed 's/^.*%Error: //')
     [[ -n $first_sva ]] && figures="$figures: $first_sva"
   fi
   if [[ $frame_errors -gt 0 && $verdict == PASS ]]; then
     verdict=FAIL
     figures="$figures; $frame_errors corpus frames failed to generate"
   fi
-  if [[ -n ${known[$name]+x} ]]; then
-    if [[ $verdict == PASS ]]; then
-      printf 'PASS       %-24s %s [listed as a known issue, now passes]\n' "$name" "$figures"
-    else
-      printf 'KNOWN-FAIL %-24s %s [%s]\n' "$name" "$figures" "${known[$name]}"
-    fi
-    continue
-  fi
-  printf '%-10s %-24s %s\n' "$verdict" "$name" "$figures"
-  if [[ $verdict == PASS ]]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-  fi
+  report "$verdict" "$name" "$figures"
 done
+for name in "${unknown[@]}"; do report FAIL "$name" "no such test"; done
+
+# Each PASS or FAIL line of the unit runner counts as one test.
+if [[ $run_unit -eq 1 ]]; then
+  unit_rc=$(cat "$TB/logs/unit.rc" 2>/dev/null || echo missing)
+  unit_lines=0
+  unit_failed=0
+  while read -r verdict name figures; do
+    name=unit/${name%:}
+    unit_lines=$((unit_lines + 1))
+    [[ $verdict == PASS ]] || unit_failed=$((unit_failed + 1))
+    report "$verdict" "$name" "$figures"
+  done < <(grep -E '^(PASS|FAIL) ' "$TB/logs/unit.txt")
+  if [[ $unit_lines -eq 0 ]]; then
+    report FAIL unit "no unit results (exit $unit_rc, see $TB/logs/unit.txt)"
+  elif [[ $unit_rc != 0 && $unit_failed -eq 0 ]]; then
+    report FAIL unit "unit runner exit $unit_rc with every line passing (see $TB/logs/unit.txt)"
+  fi
+fi
 
 echo "test: measurements (make test)"
 for name in "${ordered[@]}"; do
   grep -h -e '^MEASURE ' -e '^MODEL ' "$TB/logs/$name.log" 2>/dev/null | sed 's/^MEASURE /  /; s/^MODEL /  model bytes: /'
 done
+echo "test: total $((SECONDS - total_start)) s"
 
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -137,6 +137,29 @@ for name in "${needed[@]}"; do
   cp -a "$work/obj_$name" "$out/base/obj_$name"
 done
 
+# Top-level rows run one test of dv/run_tests.sh on the work tree, which must
+# pass there before any fault is applied.
+top_needed=()
+for i in "${!ids[@]}"; do
+  selected "$i" || continue
+  case ${tests[$i]} in
+    unit/*) ;;
+    *) [[ " ${top_needed[*]} " == *" ${tests[$i]} "* ]] || top_needed+=("${tests[$i]}") ;;
+  esac
+done
+if [[ ${#top_needed[@]} -gt 0 && $harness_ok -eq 1 ]]; then
+  echo "mutants: base runs of ${top_needed[*]}"
+  only_args=()
+  for name in "${top_needed[@]}"; do only_args+=(--only "$name"); done
+  JOBS=$jobs BUILD="$out/top" bash dv/run_tests.sh "${only_args[@]}" --rtl "$work/rtl" >"$out/logs/base_top.txt" 2>&1
+  for name in "${top_needed[@]}"; do
+    if ! grep -qE "^PASS +$name( |\$)" "$out/logs/base_top.txt"; then
+      echo "mutants FAIL: $name does not pass on the unchanged RTL: $(grep -m1 -E "^[A-Z-]+ +$name( |\$)" "$out/logs/base_top.txt")"
+      exit 1
+    fi
+  done
+fi
+
 # MUTANTS
 results=()
 bad=0
@@ -199,12 +222,11 @@ EOF
         detail=$(grep -m1 '^FAIL' "$log.run")
       fi
     else
-      BUILD="$out/top" bash dv/run_tests.sh --only "$test" --rtl "$work/rtl" >"$log" 2>&1
-      status=$?
+      JOBS=$jobs BUILD="$out/top" bash dv/run_tests.sh --only "$test" --rtl "$work/rtl" >"$log" 2>&1
       if grep -q "harness does not build" "$log"; then
         result=BUILD-ERROR
         detail="harness does not build with the fault"
-      elif [[ $status -eq 0 ]]; then
+      elif grep -qE "^PASS +$test( |\$)" "$log"; then
         result=SURVIVED
       else
         result=KILLED

@@ -198,6 +198,7 @@ struct Parser {
     } else if (cmd == "check") {
       for (size_t i = 1; i < w.size(); ++i) {
         if (w[i] == "latency") run().check_latency = true;
+        else if (w[i] == "start_hold") run().check_start_hold = true;
         else throw std::runtime_error("unknown check " + w[i]);
       }
     } else if (cmd == "measure") {

@@ -50,6 +50,7 @@ struct RunSpec {
   SourceSpec source;
   SinkPattern sink;
   bool check_latency = false;
+  bool check_start_hold = false;  // exact hold cycle of a start of frame after a larger D
   bool measure_stall = false;
   bool measure_timeline = false;
   bool measure_psnr = false;

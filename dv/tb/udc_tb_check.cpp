@@ -247,8 +247,20 @@ void check_output(const std::vector<ExpectedFrame>& expected, const std::vector<
     udc::DecodeOptions dopt;
     dopt.gap = e.cfg.gap;
     const udc::DecodeResult dec = udc::decode(out.bytes.data(), out.bytes.size(), dopt);
+    const udc::Config& hc = dec.cfg;
+    const bool same_set = hc.pic_width == e.cfg.pic_width && hc.pic_height == e.cfg.pic_height &&
+                          hc.slice_width == e.cfg.slice_width && hc.slice_height == e.cfg.slice_height &&
+                          hc.bpc == e.cfg.bpc && hc.chroma == e.cfg.chroma && hc.ycbcr == e.cfg.ycbcr &&
+                          hc.bpp16 == e.cfg.bpp16;
     if (!dec.ok) {
       rep.fail(tag + "model decoder rejects the RTL stream: " + dec.error);
+    } else if (!same_set) {
+      std::ostringstream os;
+      os << tag << "coded under another set: header " << hc.pic_width << "x" << hc.pic_height << " L "
+         << hc.slice_width << " bpc " << hc.bpc << " bpp16 " << hc.bpp16 << ", expected " << e.cfg.pic_width << "x"
+         << e.cfg.pic_height << " L " << e.cfg.slice_width << " bpc " << e.cfg.bpc << " bpp16 " << e.cfg.bpp16;
+      rep.fail(os.str());
+      continue;
     } else {
       if (dec.consumed != out.bytes.size())
         rep.fail(tag + "frame holds " + std::to_string(out.bytes.size()) + " bytes, the decoder consumed " +

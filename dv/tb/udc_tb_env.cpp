@@ -1,5 +1,6 @@
 #include "udc_tb_env.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <sstream>
 #include <stdexcept>
@@ -76,7 +77,6 @@ Env::Env(const std::vector<std::string>& plusargs, unsigned seed) : ctx_(new Ver
   top_->s_axis_tvalid = 0;
   top_->m_axis_tready = 0;
   top_->eval();
-  power_up_errors_ = ctx_->errorCount();
 }
 
 Env::~Env() {
@@ -85,7 +85,12 @@ Env::~Env() {
 
 bool Env::irq() const { return top_->irq != 0; }
 
-int Env::sva_errors() const { return ctx_->errorCount() - power_up_errors_; }
+int Env::sva_errors() const { return ctx_->errorCount(); }
+
+bool Env::irq_at(long cycle) const {
+  const auto after = std::upper_bound(irq_edges_.begin(), irq_edges_.end(), cycle);
+  return (after - irq_edges_.begin()) % 2 == 1;
+}
 
 void Env::violation(const std::string& what) {
   if (violations_.size() < kMaxViolations) violations_.push_back({cycle_, what});
@@ -153,6 +158,7 @@ void Env::drive() {
   }
   if (valid_now_ && !beat) violation("source dropped an offered beat");
   valid_now_ = beat != nullptr;
+  if (beat && offer_[pos_] < 0) offer_[pos_] = cycle_;
   top_->s_axis_tvalid = valid_now_;
   top_->s_axis_tuser = beat ? beat->user : (rng_() & 1);
   top_->s_axis_tlast = beat ? beat->last : (rng_() & 1);
@@ -178,8 +184,7 @@ void Env::sample() {
   if (stalled_now_ && rst_n_) ++stall_cycles_;
 
   // reset values of the handshakes
-  // the first cycle after power-up holds random flop values until a clock edge
-  if (!rst_n_ && cycle_ > 0) {
+  if (!rst_n_) {
     if (top_->s_axis_tready) violation("s_axis_tready high during reset");
     if (top_->m_axis_tvalid) violation("m_axis_tvalid high during reset");
     if (top_->pready) violation("pready high during reset");
@@ -187,6 +192,10 @@ void Env::sample() {
   }
 
   if (top_->irq && rst_n_ && irq_first_ < 0) irq_first_ = cycle_;
+  if ((top_->irq != 0) != irq_level_) {
+    irq_level_ = top_->irq != 0;
+    irq_edges_.push_back(cycle_);
+  }
 
   // APB
   if (psel_ && penable_ && top_->pready && !apb_done_) {
@@ -298,6 +307,7 @@ void Env::push(const InBeat& beat) {
   const bool was_idle = pos_ >= queue_.size();
   queue_.push_back(beat);
   accept_.push_back(-1);
+  offer_.push_back(-1);
   if (was_idle) eligible_at_ = std::max(eligible_at_, cycle_ + beat.gap_before);
   if (beat.frame >= static_cast<int>(frame_open_.size())) frame_open_.resize(static_cast<size_t>(beat.frame) + 1);
 }
@@ -314,6 +324,7 @@ void Env::close_frames_from(int frame) {
 void Env::drop_pending() {
   queue_.resize(pos_);
   accept_.resize(pos_);
+  offer_.resize(pos_);
   valid_now_ = false;
 }
 

@@ -78,6 +78,7 @@ constexpr uint32_t kCfgStateValid = 2;
 constexpr uint32_t kCfgStateError = 3;
 constexpr int kStatusCodeShift = 8;
 constexpr uint32_t kStatusReady = 1u << 16;
+constexpr uint32_t kStatusSetsBusy = 3u << 17;  // SET0_BUSY and SET1_BUSY
 
 struct RegWrite {
   uint32_t addr = 0;
@@ -207,6 +208,7 @@ class Env {
   bool source_stalled_now() const { return stalled_now_; }
   bool source_valid_now() const { return valid_now_; }
   long input_fire_cycle_of(size_t index) const { return index < accept_.size() ? accept_[index] : -1; }
+  long input_offer_cycle_of(size_t index) const { return index < offer_.size() ? offer_[index] : -1; }
   bool tready_now() const { return tready_now_; }
 
   // sink and monitor
@@ -222,11 +224,9 @@ class Env {
 
   bool irq() const;
   long irq_first_cycle() const { return irq_first_; }
+  bool irq_at(long cycle) const;  // irq as sampled in that cycle
   const std::vector<Violation>& violations() const { return violations_; }
-  // Failed assertions after the first evaluation. The flops hold random values
-  // in that evaluation, before any clock edge, so its failures are counted apart.
-  int sva_errors() const;
-  int power_up_errors() const { return power_up_errors_; }
+  int sva_errors() const;  // failed checker assertions, from the first evaluation on
 
  private:
   void drive();
@@ -240,8 +240,9 @@ class Env {
   std::mt19937 rng_;
   long cycle_ = 0;
   bool rst_n_ = false;
-  int power_up_errors_ = 0;
   long irq_first_ = -1;
+  bool irq_level_ = false;
+  std::vector<long> irq_edges_;  // cycles in which irq differs from the cycle before
 
   // APB pins and result
   bool psel_ = false;
@@ -256,6 +257,7 @@ class Env {
   // source state
   std::vector<InBeat> queue_;
   std::vector<long> accept_;
+  std::vector<long> offer_;  // first cycle each beat was offered
   std::vector<bool> frame_open_;
   size_t pos_ = 0;
   long eligible_at_ = 0;  // cycle from which the next beat may be offered

@@ -36,7 +36,7 @@ bool selfcheck(udc_tb::Corpus& corpus, const udc_tb::Settings& settings) {
   configs[0].pic_width = 1024;
   configs[0].pic_height = 32;
   configs[1].slice_width = 20;
-  configs[1].pic_width = 80;
+  configs[1].pic_width = 20;
   configs[1].slice_height = 8;
   configs[1].pic_height = 16;
   configs[1].bpc = 8;
@@ -44,12 +44,18 @@ bool selfcheck(udc_tb::Corpus& corpus, const udc_tb::Settings& settings) {
   configs[2] = configs[0];
   configs[2].ycbcr = true;
   configs[2].bpc = 12;
-  configs[2].bpp16 = 100;
+  configs[2].bpp16 = 112;
   const Planted faults[] = {{"clean", 0}, {"flipped stream bit", 1}, {"wrong reconstruction", 2}, {"bad tkeep", 3}};
   bool ok = true;
   for (const udc::Config& cfg : configs) {
     const udc::Picture pic = udc_tb::make_picture(corpus.image("testsrc2"), cfg.pic_width, cfg.pic_height, cfg.bpc);
     const udc::EncodeResult enc = udc::encode(cfg, pic, settings.impl);
+    if (enc.status != udc::Status::Ok || enc.stream.empty()) {
+      std::printf("selfcheck: %dx%d L %d is rejected by the model with code %d\n", cfg.pic_width, cfg.pic_height,
+                  cfg.slice_width, static_cast<int>(enc.status));
+      ok = false;
+      continue;
+    }
     for (const Planted& fault : faults) {
       std::vector<uint8_t> stream = enc.stream;
       if (fault.kind == 1) stream[stream.size() / 2] ^= 0x10;

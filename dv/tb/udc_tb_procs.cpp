@@ -3,6 +3,7 @@
 #include <functional>
 #include <random>
 #include <sstream>
+#include <stdexcept>
 
 #include "udc_tb_check.h"
 #include "udc_tb_env.h"
@@ -15,7 +16,6 @@ namespace {
 constexpr int kResetCycles = 8;
 constexpr long kDrainLimit = 400000;
 constexpr long kTail = 2000;
-constexpr int kIrqWatch = 20000;
 
 // RESET VALUES AND FIELD MASKS
 struct RegInfo {
@@ -154,16 +154,6 @@ void write_pending(Env& env, const udc::Config& cfg) {
   for (const RegWrite& w : config_writes(cfg)) env.apb_write(w.addr, w.data);
 }
 
-// Ticks one cycle at a time until irq rises; returns the event cycle (the cycle before irq is seen high)
-long watch_irq(Env& env, RunReport& rep) {
-  for (int i = 0; i < kIrqWatch; ++i) {
-    env.tick();
-    if (env.irq()) return env.cycle() - 1;
-  }
-  rep.fail("irq never rose");
-  return -1;
-}
-
 void tick_until(Env& env, long cycle) {
   while (env.cycle() < cycle) env.tick();
 }
@@ -171,6 +161,9 @@ void tick_until(Env& env, long cycle) {
 // Access whose access phase falls in the given cycle; hook runs before the access phase tick
 ApbResult apb_at(Env& env, long cycle, bool write, uint32_t addr, uint32_t data,
                  const std::function<void()>& hook = nullptr) {
+  if (env.cycle() > cycle - 1)
+    throw std::runtime_error("an access phase in cycle " + std::to_string(cycle) + " cannot be placed at cycle " +
+                             std::to_string(env.cycle()));
   tick_until(env, cycle - 1);
   env.apb_begin(write, addr, data, write ? 0xf : 0);
   return env.apb_finish(hook);
@@ -391,7 +384,7 @@ std::vector<RunReport> cfg_validation(const CaseSpec& spec, const Settings& sett
 // RESET RELEASE
 std::vector<RunReport> reset_first_cycle(const Settings& settings, Corpus& corpus, unsigned seed) {
   std::vector<RunReport> out;
-  const udc::Config cfg = small_config(64, 4, 10, 128);
+  const udc::Config cfg = small_config(96, 4, 10, 128);
   const udc::Picture pic = make_picture(corpus.image("testsrc2"), cfg.pic_width, cfg.pic_height, cfg.bpc);
   for (int variant = 0; variant < 2; ++variant) {
     RunReport rep;
@@ -438,23 +431,92 @@ std::vector<RunReport> reset_first_cycle(const Settings& settings, Corpus& corpu
 }
 
 // RACES
+// Cycles of configuration events at the ports, from the interface note
+constexpr long kTderive = 434;
+constexpr long kTcheck = 23;
+constexpr long kSinkStall = 1000;
+constexpr long kDeriveWatch = 4000;
+constexpr long kFreedSetDelay = 2;  // start of frame after the last output beat of the freed set
+
 struct RaceConfigs {
   udc::Config a;
   udc::Config b;
-  udc::Config bad;
+  udc::Config c;
+  udc::Config early_bad;  // fails code 5, ends after Tcheck
+  udc::Config late_bad;   // fails code 8, ends after Tderive
   udc::Picture pic_a;
   udc::Picture pic_b;
+  udc::Picture pic_c;
 };
 
 RaceConfigs race_configs(Corpus& corpus) {
   RaceConfigs rc;
-  rc.a = small_config(64, 4, 10, 128);
-  rc.b = small_config(32, 4, 8, 160);
-  rc.bad = rc.a;
-  rc.bad.bpc = 9;
+  rc.a = small_config(96, 4, 10, 128);
+  rc.b = small_config(64, 2, 8, 160);
+  rc.c = small_config(48, 2, 8, 144);
+  rc.early_bad = rc.a;
+  rc.early_bad.bpc = 9;
+  rc.late_bad = small_config(16, 1, 8, 96);
   rc.pic_a = make_picture(corpus.image("testsrc2"), rc.a.pic_width, rc.a.pic_height, rc.a.bpc);
   rc.pic_b = make_picture(corpus.image("smptebars"), rc.b.pic_width, rc.b.pic_height, rc.b.bpc);
+  rc.pic_c = make_picture(corpus.image("gradients"), rc.c.pic_width, rc.c.pic_height, rc.c.bpc);
   return rc;
+}
+
+uint32_t chunk_register(const udc::Config& cfg) {
+  udc::Derived drv;
+  udc::derive(cfg, drv);
+  return udc::derived_registers(drv).chunk;
+}
+
+std::string relative(long cycle, long event, const char* name) {
+  const long d = cycle - event;
+  return std::string(name) + (d > 0 ? "+" + std::to_string(d) : d < 0 ? std::to_string(d) : "");
+}
+
+// Access whose setup phase falls in the given cycle
+ApbResult read_at(Env& env, long setup, uint32_t addr) { return apb_at(env, setup + 1, false, addr, 0); }
+
+struct StatusFields {
+  int state = 0;
+  int code = 0;
+  int ready = 0;
+};
+
+StatusFields status_fields(uint32_t status) {
+  return {static_cast<int>(status & kCfgStateMask), static_cast<int>((status >> kStatusCodeShift) & 0xf),
+          static_cast<int>((status & kStatusReady) ? 1 : 0)};
+}
+
+void expect_status(RunReport& rep, const std::string& when, uint32_t status, StatusFields want) {
+  const StatusFields got = status_fields(status);
+  if (got.state != want.state || got.code != want.code || got.ready != want.ready) {
+    std::ostringstream os;
+    os << "STATUS read with setup in " << when << " is " << hex(status) << " (CFG_STATE " << got.state << ", CODE "
+       << got.code << ", READY " << got.ready << "), expected CFG_STATE " << want.state << ", CODE " << want.code
+       << ", READY " << want.ready;
+    rep.fail(os.str());
+  }
+}
+
+// irq in every cycle of [from, to] must match the expected level
+void expect_irq(Env& env, RunReport& rep, long from, long to, bool level, long event, const char* name) {
+  tick_until(env, to + 1);
+  for (long c = from; c <= to; ++c) {
+    if (env.irq_at(c) != level) {
+      rep.fail("irq " + std::string(env.irq_at(c) ? "high" : "low") + " in cycle " + relative(c, event, name) +
+               ", expected " + (level ? "high" : "low") + " from " + relative(from, event, name) + " to " +
+               relative(to, event, name));
+      return;
+    }
+  }
+}
+
+void expect_accept(Env& env, RunReport& rep, size_t index, long cycle, long event, const char* name) {
+  const long taken = env.input_fire_cycle_of(index);
+  if (taken != cycle)
+    rep.fail("start of frame accepted in cycle " + (taken < 0 ? std::string("never") : relative(taken, event, name)) +
+             ", offered from " + relative(cycle, event, name) + " with s_axis_tready expected high");
 }
 
 std::vector<RunReport> reg_races(const Settings& settings, Corpus& corpus, unsigned seed) {
@@ -466,221 +528,362 @@ std::vector<RunReport> reg_races(const Settings& settings, Corpus& corpus, unsig
     env->tick(2);
     return env;
   };
-  auto derived_delay = [&](Env& env) { return env.apb_read(kRegDrvDelay).data; };
-  const uint32_t delay_a = udc::derived_registers([&] {
-                             udc::Derived d;
-                             udc::derive(rc.a, d);
-                             return d;
-                           }()).delay;
-  const uint32_t delay_b = udc::derived_registers([&] {
-                             udc::Derived d;
-                             udc::derive(rc.b, d);
-                             return d;
-                           }()).delay;
-
-  // pending writes during and after a derivation leave the snapshot alone
+  auto check_env = [&](Env& env, RunReport& rep) {
+    int seen = 0;
+    assertions(env, seen, rep);
+    for (const Violation& v : env.violations()) rep.fail("cycle " + std::to_string(v.cycle) + ": " + v.what);
+  };
+  auto close = [&](Env& env, RunReport& rep) {
+    check_env(env, rep);
+    out.push_back(rep);
+  };
+  const uint32_t chunk_a = chunk_register(rc.a);
+  const uint32_t chunk_b = chunk_register(rc.b);
+  const uint32_t chunk_c = chunk_register(rc.c);
   {
     RunReport rep;
-    rep.label = "pending writes during and after a derivation";
-    auto env = fresh();
-    write_pending(*env, rc.a);
-    env->apb_write(kRegCommit, 1);
-    write_pending(*env, rc.b);  // while busy
-    uint32_t status = wait_not_busy(*env, rep);
-    if ((status & kCfgStateMask) != kCfgStateValid) rep.fail("derivation of A not valid: STATUS " + hex(status));
-    if (derived_delay(*env) != delay_a) rep.fail("DRV_DELAY not from the committed snapshot");
-    write_pending(*env, rc.bad);  // after the valid commit
-    write_pending(*env, rc.b);
-    env->tick(600);
-    status = env->apb_read(kRegStatus).data;
-    if ((status & kCfgStateMask) != kCfgStateValid || !(status & kStatusReady))
-      rep.fail("pending writes changed STATUS to " + hex(status));
-    push_frame(*env, rc.a, rc.pic_a, 0, false);
-    if (drain(*env, frame_bytes(rc.a), rep)) {
-      env->apb_write(kRegCommit, 1);
-      status = wait_not_busy(*env, rep);
-      if (derived_delay(*env) != delay_b) rep.fail("second commit did not take the later pending values");
-      push_frame(*env, rc.b, rc.pic_b, 1, false);
-      if (drain(*env, frame_bytes(rc.a) + frame_bytes(rc.b), rep))
-        finish_frames(*env, {expect(rc.a, rc.pic_a, 0, "testsrc2"), expect(rc.b, rc.pic_b, 1, "smptebars")}, settings,
-                      rep);
+    rep.label = "race configurations";
+    const std::pair<const udc::Config*, udc::Status> model[] = {{&rc.a, udc::Status::Ok},
+                                                               {&rc.b, udc::Status::Ok},
+                                                               {&rc.c, udc::Status::Ok},
+                                                               {&rc.early_bad, udc::Status::Bpc},
+                                                               {&rc.late_bad, udc::Status::ForcedSize}};
+    for (const auto& m : model) {
+      udc::Derived drv;
+      if (udc::derive(*m.first, drv, settings.impl) != m.second)
+        rep.fail("case error: a race configuration does not derive code " + std::to_string(static_cast<int>(m.second)));
     }
-    { int seen = 0; assertions(*env, seen, rep); }
+    if (chunk_a == chunk_b || chunk_b == chunk_c || chunk_a == chunk_c)
+      rep.fail("case error: DRV_CHUNK does not tell the sets apart");
+    out.push_back(rep);
+    if (!rep.pass()) return out;
+  }
+
+  // END OF A DERIVATION: READS, IRQ_STATUS AND irq AROUND E
+  struct EndCase {
+    const char* label;
+    const udc::Config* cfg;
+    long duration;
+    StatusFields after;
+    uint32_t irq_bit;
+    uint32_t chunk;  // DRV_CHUNK from E + 1, 0 when undefined
+  };
+  const EndCase ends[] = {
+      {"valid set, E = A + Tderive", &rc.a, kTderive, {kCfgStateValid, 0, 1}, kIrqCfgDone, chunk_a},
+      {"code 8, E = A + Tderive", &rc.late_bad, kTderive, {kCfgStateError, 8, 0}, kIrqCfgError, 0},
+      {"code 5, E = A + Tcheck", &rc.early_bad, kTcheck, {kCfgStateError, 5, 0}, kIrqCfgError, 0},
+  };
+  for (const EndCase& ec : ends) {
+    RunReport rep;
+    rep.label = std::string("end of derivation, ") + ec.label;
+    std::ostringstream seen;
+    for (int probe = 0; probe < 3; ++probe) {
+      for (int offset = 0; offset <= 1; ++offset) {
+        if (probe == 2 && !ec.chunk) continue;
+        auto env = fresh();
+        env->apb_write(kRegIrqEnable, kIrqCfgDone | kIrqCfgError);
+        write_pending(*env, *ec.cfg);
+        const long a = env->apb_write(kRegCommit, 1).access_cycle;
+        const long e = a + ec.duration;
+        const long setup = e + offset;
+        const std::string when = relative(setup, e, "E");
+        if (probe == 0) {
+          const uint32_t s = read_at(*env, setup, kRegStatus).data;
+          expect_status(rep, when, s, offset ? ec.after : StatusFields{kCfgStateBusy, 0, 0});
+          seen << " STATUS@" << when << "=" << hex(s);
+        } else if (probe == 1) {
+          const uint32_t irq = read_at(*env, setup, kRegIrqStatus).data;
+          if (static_cast<bool>(irq & ec.irq_bit) != static_cast<bool>(offset))
+            rep.fail("IRQ_STATUS read with setup in " + when + " is " + hex(irq));
+        } else {
+          const uint32_t chunk = read_at(*env, setup, kRegDrvChunk).data;
+          const uint32_t want = offset ? ec.chunk : 0;
+          if (chunk != want)
+            rep.fail("DRV_CHUNK read with setup in " + when + " is " + hex(chunk) + ", expected " + hex(want));
+        }
+        expect_irq(*env, rep, a, e, false, e, "E");
+        expect_irq(*env, rep, e + 1, e + 3, true, e, "E");
+        if (probe == 0 && offset == 0) {
+          // where the event shows when it is not in E + 1
+          long rise = -1;
+          for (long c = a; c < e + kDeriveWatch && rise < 0; ++c) {
+            tick_until(*env, c + 1);
+            if (env->irq_at(c)) rise = c;
+          }
+          seen << " irq rises in " << (rise < 0 ? std::string("none") : relative(rise, e, "E"));
+        }
+        check_env(*env, rep);
+      }
+    }
+    rep.note("reads:" + seen.str());
     out.push_back(rep);
   }
 
-  // reference: cycle of the end of the derivation of A, seen through irq
-  long commit_cycle = -1;
-  long end_delay = -1;
-  {
+  // COMMIT AGAINST THE END OF A DERIVATION
+  // The second commit is B. Its access phase in E - 2 or E - 1 discards the
+  // derivation of A; in E or E + 1 the derivation of A is published first.
+  for (int d = -2; d <= 1; ++d) {
     RunReport rep;
-    rep.label = "derivation end reference";
+    rep.label = "commit with access phase in " + relative(d, 0, "E");
     auto env = fresh();
     env->apb_write(kRegIrqEnable, kIrqCfgDone | kIrqCfgError);
     write_pending(*env, rc.a);
-    commit_cycle = env->apb_write(kRegCommit, 1).access_cycle;
-    write_pending(*env, rc.bad);
-    const long end = watch_irq(*env, rep);
-    end_delay = end - commit_cycle;
-    rep.note("commit at cycle " + std::to_string(commit_cycle) + ", derivation ends at " + std::to_string(end));
-    { int seen = 0; assertions(*env, seen, rep); }
-    out.push_back(rep);
+    const long a1 = env->apb_write(kRegCommit, 1).access_cycle;
+    const long e = a1 + kTderive;
+    write_pending(*env, rc.b);  // pending writes while busy
+    const long a2 = apb_at(*env, e + d, true, kRegCommit, 1).access_cycle;
+    const long e2 = a2 + kTderive;
+    const bool kept = d >= 0;
+    const long setup = d == 1 ? e + 2 : e + 1;
+    expect_status(rep, relative(setup, e, "E"), read_at(*env, setup, kRegStatus).data,
+                  {kCfgStateBusy, 0, kept ? 1 : 0});
+    const uint32_t chunk = read_at(*env, setup + 2, kRegDrvChunk).data;
+    if (chunk != (kept ? chunk_a : 0u))
+      rep.fail("DRV_CHUNK after E reads " + hex(chunk) + ", expected " + hex(kept ? chunk_a : 0u) +
+               (kept ? " (derivation of A published)" : " (derivation of A discarded)"));
+    expect_irq(*env, rep, e + 1, e + 1, kept, e, "E");
+    const long cleared = env->apb_write(kRegIrqStatus, kIrqCfgDone).access_cycle;
+    expect_irq(*env, rep, cleared + 1, e2, false, e2, "E2");
+    expect_irq(*env, rep, e2 + 1, e2 + 2, true, e2, "E2");
+    expect_status(rep, "E2+1 or later", read_at(*env, std::max(env->cycle(), e2 + 1), kRegStatus).data,
+                  {kCfgStateValid, 0, 1});
+    const uint32_t chunk2 = env->apb_read(kRegDrvChunk).data;
+    if (chunk2 != chunk_b)
+      rep.fail("DRV_CHUNK after the second derivation reads " + hex(chunk2) + ", expected B " + hex(chunk_b));
+    rep.note("E = A + " + std::to_string(kTderive) + " = cycle " + std::to_string(e) + ", second commit in " +
+             std::to_string(a2) + ", its end E2 = " + std::to_string(e2));
+    close(*env, rep);
   }
 
-  // commit in the cycle a derivation ends, and around it
-  if (end_delay > 0) {
+  // PENDING WRITE AGAINST THE END OF A DERIVATION
+  for (int d = -1; d <= 0; ++d) {
     RunReport rep;
-    rep.label = "commit against the end of a derivation";
-    std::ostringstream outcomes;
-    for (int delta = -2; delta <= 2; ++delta) {
-      auto env = fresh();
-      env->apb_write(kRegIrqEnable, kIrqCfgDone | kIrqCfgError);
-      write_pending(*env, rc.a);
-      const long c0 = env->apb_write(kRegCommit, 1).access_cycle;
-      if (c0 != commit_cycle) rep.fail("commit timing differs from the reference run");
-      write_pending(*env, rc.bad);
-      const long at = apb_at(*env, c0 + end_delay + delta, true, kRegCommit, 1).access_cycle;
-      const uint32_t status = wait_not_busy(*env, rep);
-      const uint32_t irq = env->apb_read(kRegIrqStatus).data;
-      const bool kept = irq & kIrqCfgDone;
-      const bool ready = status & kStatusReady;
-      const int code = static_cast<int>((status >> kStatusCodeShift) & 0xf);
-      outcomes << " " << (delta >= 0 ? "+" : "") << delta << ":" << (kept ? "kept" : "discarded");
-      if (at != c0 + end_delay + delta) rep.fail("commit landed at cycle " + std::to_string(at));
-      if (kept != ready)
-        rep.fail("delta " + std::to_string(delta) + ": CFG_DONE " + std::to_string(kept) + " but READY " +
-                 std::to_string(ready) + " (half-applied derivation)");
-      if (code != static_cast<int>(udc::Status::Bpc) || !(irq & kIrqCfgError))
-        rep.fail("delta " + std::to_string(delta) + ": the second commit was lost (code " + std::to_string(code) +
-                 ", IRQ_STATUS " + hex(irq) + ")");
-      const bool expect_kept = delta > 0;
-      if (kept != expect_kept)
-        rep.fail("delta " + std::to_string(delta) + ": ending derivation " + (kept ? "kept" : "discarded") +
-                 ", expected " + (expect_kept ? "kept" : "discarded") + " (CFG_DONE " + std::to_string(kept) +
-                 ", READY " + std::to_string(ready) + ", STATUS " + hex(status) + ")");
-      int fresh_seen = 0;
-      assertions(*env, fresh_seen, rep);
-    }
-    rep.note("outcome by commit cycle relative to the end of derivation:" + outcomes.str());
-    out.push_back(rep);
-  }
-
-  // pending write in the cycle a derivation ends
-  if (end_delay > 0) {
-    RunReport rep;
-    rep.label = "pending write against the end of a derivation";
+    rep.label = "pending write with access phase in " + relative(d, 0, "E");
     auto env = fresh();
     env->apb_write(kRegIrqEnable, kIrqCfgDone | kIrqCfgError);
     write_pending(*env, rc.a);
-    const long c0 = env->apb_write(kRegCommit, 1).access_cycle;
-    write_pending(*env, rc.bad);
+    const long e = env->apb_write(kRegCommit, 1).access_cycle + kTderive;
+    write_pending(*env, rc.early_bad);
     const uint32_t slice_b = config_writes(rc.b)[2].data;
-    apb_at(*env, c0 + end_delay, true, kRegSliceSize, slice_b);
-    const uint32_t status = wait_not_busy(*env, rep);
-    if ((status & kCfgStateMask) != kCfgStateValid) rep.fail("STATUS " + hex(status) + " after the race");
-    if (derived_delay(*env) != delay_a) rep.fail("a pending write touched the derivation in flight");
-    { int seen = 0; assertions(*env, seen, rep); }
-    out.push_back(rep);
+    apb_at(*env, e + d, true, kRegSliceSize, slice_b);
+    expect_irq(*env, rep, e + 1, e + 1, true, e, "E");
+    expect_status(rep, "E+2", read_at(*env, e + 2, kRegStatus).data, {kCfgStateValid, 0, 1});
+    if (env->apb_read(kRegDrvChunk).data != chunk_a) rep.fail("a pending write touched the derivation in flight");
+    if (env->apb_read(kRegSliceSize).data != slice_b) rep.fail("the pending write was lost");
+    close(*env, rep);
   }
 
-  // commit in the cycle of a start of frame: the frame takes the older set
-  for (int delta = 0; delta <= 1; ++delta) {
+  // START OF FRAME AGAINST THE END OF A DERIVATION
+  // A start accepted in E or earlier takes A, one in E + 1 takes B; the frame
+  // after it takes B in every case.
+  for (int d = -1; d <= 1; ++d) {
     RunReport rep;
-    rep.label = "commit and start of frame, frame " + std::string(delta ? "one cycle later" : "in the same cycle");
+    rep.label = "start of frame in " + relative(d, 0, "E");
+    auto env = fresh();
+    program_config(*env, rc.a, settings.impl, rep);
+    write_pending(*env, rc.b);
+    const long e = env->apb_write(kRegCommit, 1).access_cycle + kTderive;
+    const bool takes_a = d <= 0;
+    const udc::Config& first = takes_a ? rc.a : rc.b;
+    const udc::Picture& first_pic = takes_a ? rc.pic_a : rc.pic_b;
+    push_frame(*env, first, first_pic, 0, true);
+    const size_t second = env->queue().size();
+    push_frame(*env, rc.b, rc.pic_b, 1, true);
+    tick_until(*env, e + d);
+    env->open_frame(0);
+    env->open_frame(1);
+    env->tick();
+    expect_accept(*env, rep, 0, e + d, e, "E");
+    if (drain(*env, frame_bytes(first) + frame_bytes(rc.b), rep))
+      finish_frames(*env, {expect(first, first_pic, 0, takes_a ? "testsrc2" : "smptebars"),
+                           expect(rc.b, rc.pic_b, 1, "smptebars")},
+                    settings, rep);
+    rep.note("second frame accepted from cycle " + std::to_string(env->input_fire_cycle_of(second)));
+    close(*env, rep);
+  }
+
+  // COMMIT AND START OF FRAME
+  // A commit never changes the ready set, so a start in or next to the cycle
+  // the commit takes effect takes A; the frame after the end of B takes B.
+  for (int d = -1; d <= 1; ++d) {
+    RunReport rep;
+    rep.label = "commit with access phase in " + relative(d, 0, "S") + " of a start of frame in S";
     auto env = fresh();
     program_config(*env, rc.a, settings.impl, rep);
     write_pending(*env, rc.b);
     push_frame(*env, rc.a, rc.pic_a, 0, true);
+    const size_t second = env->queue().size();
     push_frame(*env, rc.b, rc.pic_b, 1, true);
-    const long target = env->cycle() + 8;
-    const ApbResult r = apb_at(*env, target, true, kRegCommit, 1, [&]() {
-      if (delta == 0) env->open_frame(0);
-    });
-    if (delta == 1) {
+    const long s = env->cycle() + 8;
+    long a = -1;
+    if (d == 0) {
+      a = apb_at(*env, s, true, kRegCommit, 1, [&]() { env->open_frame(0); }).access_cycle;
+    } else if (d < 0) {
+      a = apb_at(*env, s + d, true, kRegCommit, 1).access_cycle;
+      tick_until(*env, s);
       env->open_frame(0);
-      env->tick();
+    } else {
+      tick_until(*env, s);
+      env->open_frame(0);
+      a = apb_at(*env, s + d, true, kRegCommit, 1).access_cycle;
     }
-    const long taken = env->input_fire_cycle_of(0);
-    if (taken != r.access_cycle + delta)
-      rep.fail("start of frame taken at cycle " + std::to_string(taken) + ", commit at " +
-               std::to_string(r.access_cycle) + ": alignment failed");
-    wait_not_busy(*env, rep);
-    // frame 1 follows frame 0 once B is ready
+    env->tick();
+    expect_accept(*env, rep, 0, s, s, "S");
+    const long e = a + kTderive;
+    tick_until(*env, e + 1);
     env->open_frame(1);
     if (drain(*env, frame_bytes(rc.a) + frame_bytes(rc.b), rep))
       finish_frames(*env, {expect(rc.a, rc.pic_a, 0, "testsrc2"), expect(rc.b, rc.pic_b, 1, "smptebars")}, settings,
                     rep);
-    { int seen = 0; assertions(*env, seen, rep); }
-    out.push_back(rep);
+    if (env->input_fire_cycle_of(second) <= e)
+      rep.fail("harness: the second frame started before the end of B");
+    close(*env, rep);
   }
 
-  // end of derivation and start of frame: the new set is ready from the next cycle
-  long b_commit = -1;
-  long b_delay = -1;
+  // COMMIT, END OF DERIVATION AND START OF FRAME TOGETHER
+  // Commit of C in E - 1 meets the end of B: the frame takes A, B is dropped and
+  // C ends in E - 1 + Tderive. Commit of C in E does not meet it: B is published.
+  for (int d = -1; d <= 0; ++d) {
+    RunReport rep;
+    rep.label = "commit of C with access phase in " + relative(d, 0, "E") + " of B and start of frame in E";
+    auto env = fresh();
+    program_config(*env, rc.a, settings.impl, rep);
+    env->apb_write(kRegIrqStatus, 0x3f);
+    env->apb_write(kRegIrqEnable, kIrqCfgDone | kIrqCfgError);
+    write_pending(*env, rc.b);
+    const long e = env->apb_write(kRegCommit, 1).access_cycle + kTderive;
+    write_pending(*env, rc.c);
+    push_frame(*env, rc.a, rc.pic_a, 0, true);
+    const size_t second = env->queue().size();
+    push_frame(*env, rc.c, rc.pic_c, 1, true);
+    long a = -1;
+    if (d == 0) {
+      a = apb_at(*env, e, true, kRegCommit, 1, [&]() { env->open_frame(0); }).access_cycle;
+    } else {
+      a = apb_at(*env, e + d, true, kRegCommit, 1).access_cycle;
+      tick_until(*env, e);
+      env->open_frame(0);
+    }
+    env->tick();
+    expect_accept(*env, rep, 0, e, e, "E");
+    const long ec = a + kTderive;
+    const bool published = d == 0;
+    expect_irq(*env, rep, e + 1, e + 1, published, e, "E");
+    expect_status(rep, "E+2", read_at(*env, e + 2, kRegStatus).data, {kCfgStateBusy, 0, 1});
+    const uint32_t chunk = env->apb_read(kRegDrvChunk).data;
+    if (chunk != (published ? chunk_b : chunk_a))
+      rep.fail("DRV_CHUNK while C derives reads " + hex(chunk) + ", expected " + (published ? "B " : "A ") +
+               hex(published ? chunk_b : chunk_a));
+    const long cleared = env->apb_write(kRegIrqStatus, kIrqCfgDone).access_cycle;
+    expect_irq(*env, rep, cleared + 1, ec, false, ec, "EC");
+    expect_irq(*env, rep, ec + 1, ec + 1, true, ec, "EC");
+    env->open_frame(1);
+    if (drain(*env, frame_bytes(rc.a) + frame_bytes(rc.c), rep))
+      finish_frames(*env, {expect(rc.a, rc.pic_a, 0, "testsrc2"), expect(rc.c, rc.pic_c, 1, "gradients")}, settings,
+                    rep);
+    if (env->input_fire_cycle_of(second) <= ec) rep.fail("harness: the second frame started before the end of C");
+    close(*env, rep);
+  }
+
+  // W1C AGAINST A NEW EVENT ON THE SAME BIT
+  struct W1cCase {
+    const char* label;
+    const udc::Config* cfg;
+    long duration;
+    uint32_t bit;
+  };
+  const W1cCase w1cs[] = {{"CFG_DONE", &rc.b, kTderive, kIrqCfgDone},
+                          {"CFG_ERROR", &rc.early_bad, kTcheck, kIrqCfgError}};
+  for (const W1cCase& wc : w1cs) {
+    for (int d = -1; d <= 1; ++d) {
+      RunReport rep;
+      rep.label = std::string("W1C of ") + wc.label + " with access phase in " + relative(d, 0, "E");
+      auto env = fresh();
+      env->apb_write(kRegIrqEnable, wc.bit);
+      write_pending(*env, *wc.cfg);
+      env->apb_write(kRegCommit, 1);
+      wait_not_busy(*env, rep);
+      const long e = env->apb_write(kRegCommit, 1).access_cycle + wc.duration;
+      apb_at(*env, e + d, true, kRegIrqStatus, wc.bit);
+      // the clear takes effect in the cycle after its access phase, the event in E + 1
+      if (d == -1) {
+        expect_irq(*env, rep, e - 1, e - 1, true, e, "E");
+        expect_irq(*env, rep, e, e, false, e, "E");
+        expect_irq(*env, rep, e + 1, e + 3, true, e, "E");
+      } else if (d == 0) {
+        expect_irq(*env, rep, e - 1, e + 3, true, e, "E");
+      } else {
+        expect_irq(*env, rep, e - 1, e + 1, true, e, "E");
+        expect_irq(*env, rep, e + 2, e + 3, false, e, "E");
+      }
+      const bool set = env->apb_read(kRegIrqStatus).data & wc.bit;
+      if (set != (d <= 0)) rep.fail(std::string(wc.label) + (set ? " set" : " clear") + " after the W1C");
+      close(*env, rep);
+    }
+  }
+
+  // LAST PACKET OF A FRAME AND A START OF FRAME WAITING FOR A FREE SET
+  // The link stalls before the last packet of frame 0 while frame 1 holds the
+  // other set, so the start of frame 2 waits. It is accepted from the second
+  // cycle after the last beat of frame 0 leaves, and nothing else holds it.
   {
     RunReport rep;
-    rep.label = "derivation end reference for B";
+    rep.label = "last packet and a start of frame waiting for a free set";
     auto env = fresh();
     program_config(*env, rc.a, settings.impl, rep);
-    env->apb_write(kRegIrqStatus, 0x3f);
-    env->apb_write(kRegIrqEnable, kIrqCfgDone | kIrqCfgError);
-    write_pending(*env, rc.b);
-    b_commit = env->apb_write(kRegCommit, 1).access_cycle;
-    b_delay = watch_irq(*env, rep) - b_commit;
-    { int seen = 0; assertions(*env, seen, rep); }
-    out.push_back(rep);
-  }
-  for (int delta = 0; delta <= 1 && b_delay > 0; ++delta) {
-    RunReport rep;
-    rep.label = "end of derivation and start of frame, frame " + std::string(delta ? "one cycle later" : "in the same cycle");
-    auto env = fresh();
-    program_config(*env, rc.a, settings.impl, rep);
-    env->apb_write(kRegIrqStatus, 0x3f);
-    env->apb_write(kRegIrqEnable, kIrqCfgDone | kIrqCfgError);
-    write_pending(*env, rc.b);
-    const long c0 = env->apb_write(kRegCommit, 1).access_cycle;
-    if (c0 != b_commit) rep.fail("commit timing differs from the reference run");
-    const bool takes_a = delta == 0;
-    const udc::Config& cfg = takes_a ? rc.a : rc.b;
-    const udc::Picture& pic = takes_a ? rc.pic_a : rc.pic_b;
-    push_frame(*env, cfg, pic, 0, true);
-    const long target = c0 + b_delay + delta;
-    tick_until(*env, target);
-    env->open_frame(0);
-    env->tick();
-    if (env->input_fire_cycle_of(0) != target)
-      rep.fail("start of frame taken at cycle " + std::to_string(env->input_fire_cycle_of(0)) + ", aimed at " +
-               std::to_string(target));
-    if (drain(*env, frame_bytes(cfg), rep))
-      finish_frames(*env, {expect(cfg, pic, 0, takes_a ? "testsrc2" : "smptebars")}, settings, rep);
-    { int seen = 0; assertions(*env, seen, rep); }
-    out.push_back(rep);
-  }
-
-  // W1C clear against a new event on the same bit
-  if (end_delay > 0) {
-    RunReport rep;
-    rep.label = "W1C against a new CFG_DONE";
-    std::ostringstream outcomes;
-    for (int delta = -1; delta <= 1; ++delta) {
-      auto env = fresh();
-      env->apb_write(kRegIrqEnable, kIrqCfgDone | kIrqCfgError);
-      write_pending(*env, rc.a);
-      const long c0 = env->apb_write(kRegCommit, 1).access_cycle;
-      write_pending(*env, rc.bad);
-      apb_at(*env, c0 + end_delay + delta, true, kRegIrqStatus, kIrqCfgDone);
-      env->tick(4);
-      const bool set = env->apb_read(kRegIrqStatus).data & kIrqCfgDone;
-      const bool expect_set = delta <= 0;
-      outcomes << " " << (delta >= 0 ? "+" : "") << delta << ":" << (set ? "set" : "clear");
-      if (set != expect_set)
-        rep.fail("W1C at delta " + std::to_string(delta) + " leaves CFG_DONE " + (set ? "set" : "clear") + ", expected " +
-                 (expect_set ? "set" : "clear"));
-      int fresh_seen = 0;
-      assertions(*env, fresh_seen, rep);
+    SinkPattern sink;
+    sink.mode = SinkPattern::Long;
+    sink.stall = kSinkStall;
+    sink.packets = {rc.a.pic_height};  // header and all but the last line packet
+    env->set_sink(sink);
+    size_t starts[3];
+    for (int f = 0; f < 3; ++f) {
+      starts[f] = env->queue().size();
+      push_frame(*env, rc.a, rc.pic_a, f, false);
     }
-    rep.note("CFG_DONE after a W1C relative to the event cycle:" + outcomes.str());
-    out.push_back(rep);
+    // both sets in use while the start of frame 2 waits
+    bool probed = false;
+    for (long guard = 0; guard < kDrainLimit && env->input_fire_cycle_of(starts[2]) < 0; ++guard) {
+      if (!probed && env->source_pos() == starts[2] && env->input_offer_cycle_of(starts[2]) >= 0 &&
+          env->out_packets() >= rc.a.pic_height && env->cycle() > env->input_offer_cycle_of(starts[2]) + 8) {
+        const uint32_t s = env->apb_read(kRegStatus).data;
+        if ((s & kStatusSetsBusy) != kStatusSetsBusy)
+          rep.fail("STATUS " + hex(s) + " while a start of frame waits, expected SET0_BUSY and SET1_BUSY");
+        probed = true;
+        continue;
+      }
+      env->tick();
+    }
+    const long frame_bytes_a = frame_bytes(rc.a);
+    if (drain(*env, 3 * frame_bytes_a, rep)) {
+      long last_beat = -1;
+      long bytes = 0;
+      for (const OutBeat& b : env->beats()) {
+        bytes += __builtin_popcount(b.keep);
+        if (bytes == frame_bytes_a) {
+          last_beat = b.cycle;
+          break;
+        }
+      }
+      const long offered = env->input_offer_cycle_of(starts[2]);
+      const long taken = env->input_fire_cycle_of(starts[2]);
+      if (!probed || offered < 0 || offered >= last_beat)
+        rep.fail("harness: the start of frame 2 did not wait for frame 0 (offered in " + std::to_string(offered) +
+                 ", last beat of frame 0 in " + std::to_string(last_beat) + ")");
+      else if (taken != last_beat + kFreedSetDelay)
+        rep.fail("start of frame 2 accepted in cycle " + relative(taken, last_beat, "T") +
+                 ", T the last beat of frame 0 on m_axis; expected " +
+                 relative(last_beat + kFreedSetDelay, last_beat, "T"));
+      rep.note("frame 0 last beat T = " + std::to_string(last_beat) + ", start of frame 2 offered in " +
+               std::to_string(offered) + ", accepted in " + relative(taken, last_beat, "T"));
+      finish_frames(*env, {expect(rc.a, rc.pic_a, 0, "testsrc2"), expect(rc.a, rc.pic_a, 1, "testsrc2"),
+                           expect(rc.a, rc.pic_a, 2, "testsrc2")},
+                    settings, rep);
+    }
+    const uint32_t irq = env->apb_read(kRegIrqStatus).data;
+    if (irq & (kIrqUnderflow | kIrqOverflow))
+      rep.fail("IRQ_STATUS " + hex(irq) + " after a stall within the lag budget");
+    close(*env, rep);
   }
   return out;
 }

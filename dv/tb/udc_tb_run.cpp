@@ -118,7 +118,9 @@ class Runner {
   void open_ready_frames();
   void do_actions();
   void finish();
+  void check_start_hold(const std::vector<ExpectedFrame>& expected);
   long expected_bytes() const;
+  size_t last_used_index(size_t f) const;
 
   const RunSpec& run_;
   const Settings& settings_;
@@ -144,9 +146,14 @@ void Runner::plan_frames() {
   udc::Config ready;
   auto commit = [&](const udc::Config& c) {
     udc::Derived drv;
-    if (udc::derive(c, drv, settings_.impl) == udc::Status::Ok) {
+    const udc::Status status = udc::derive(c, drv, settings_.impl);
+    if (status == udc::Status::Ok) {
       ready = c;
       have_ready = true;
+    } else {
+      // runs code frames; rejected sets belong in the validation procedure
+      rep_.fail("case error: a configuration of the run is rejected by the model with code " +
+                std::to_string(static_cast<int>(status)) + " (" + udc::status_name(status) + ")");
     }
   };
   for (size_t f = 0; f < run_.frames.size(); ++f) {
@@ -326,7 +333,7 @@ RunReport Runner::go() {
       env_.tick();
       if (env_.sva_errors() > sva_seen_) {
         if (sva_seen_ == 0)
-          rep_.fail("RTL checker assertion failed at cycle " + std::to_string(env_.cycle() - 1) + " (see the log)");
+          rep_.fail("first RTL checker assertion failure seen by cycle " + std::to_string(env_.cycle() - 1));
         sva_seen_ = env_.sva_errors();
       }
       if (env_.beats().size() != last_beats || env_.source_pos() != last_pos) {
@@ -357,11 +364,27 @@ RunReport Runner::go() {
     rep_.fail(std::string("harness: ") + err.what());
   }
   rep_.cycles = env_.cycle();
-  if (env_.power_up_errors())
-    rep_.note(std::to_string(env_.power_up_errors()) +
-              " checker assertions failed in the first evaluation, before any clock edge (random initial state)");
+  if (env_.sva_errors() > 0)
+    rep_.fail(std::to_string(env_.sva_errors()) + " RTL checker assertions failed in the run (the log names each)");
   finish();
   return rep_;
+}
+
+// Queue index of the last beat that belongs to the frame's input; later beats
+// of a broken frame are dropped by the block.
+size_t Runner::last_used_index(size_t f) const {
+  const auto& q = env_.queue();
+  const Fault& fault = run_.frames[f].fault;
+  const int per_line = run_.configs[static_cast<size_t>(run_.frames[f].cfg)].pic_width / kBeatPix;
+  size_t last = plan_[f].first_index;
+  for (size_t i = plan_[f].first_index; i < q.size() && q[i].frame == static_cast<int>(f); ++i) {
+    const InBeat& b = q[i];
+    if (b.line < 0) break;
+    if (fault.kind == Fault::ShortLine && b.line > fault.line) break;
+    if (fault.kind == Fault::LongLine && (b.line > fault.line || b.beat >= per_line)) break;
+    last = i;
+  }
+  return last;
 }
 
 // CHECKS AFTER THE RUN
@@ -388,12 +411,14 @@ void Runner::finish() {
     const int per_line = stim.pic_width / kBeatPix;
     e.accept.assign(static_cast<size_t>(stim.pic_height), std::vector<long>(static_cast<size_t>(per_line), -1));
     const auto& q = env_.queue();
-    for (size_t i = p.first_index; i < q.size() && q[i].frame == static_cast<int>(f); ++i) {
+    const size_t used = last_used_index(f);
+    for (size_t i = p.first_index; i <= used && i < q.size(); ++i) {
       if (q[i].line < 0 || q[i].beat >= per_line) continue;
       e.accept[static_cast<size_t>(q[i].line)][static_cast<size_t>(q[i].beat)] = env_.accepted()[i];
     }
     expected.push_back(e);
   }
+  check_start_hold(expected);
 
   // input span of every frame, for reproducing a failure
   const auto& q = env_.queue();
@@ -467,6 +492,39 @@ void Runner::finish() {
 }
 
 }  // namespace
+
+// START OF FRAME HOLD
+// A frame whose set has a smaller D than the previous frame's starts no earlier
+// than D_prev - D cycles after the previous frame's last input beat. After a
+// framing error the hold counts from the end of the padding, which the ports do
+// not show, so the last beat the broken frame used gives a lower bound only.
+void Runner::check_start_hold(const std::vector<ExpectedFrame>& expected) {
+  for (size_t i = 1; i < expected.size(); ++i) {
+    const ExpectedFrame& prev = expected[i - 1];
+    const ExpectedFrame& next = expected[i];
+    if (next.index != prev.index + 1 || reset_frame_ >= prev.index) continue;
+    if (prev.latency <= 0 || next.latency <= 0) continue;
+    const size_t prev_f = static_cast<size_t>(prev.index);
+    const size_t next_f = static_cast<size_t>(next.index);
+    const long last_beat = env_.input_fire_cycle_of(last_used_index(prev_f));
+    const long start = env_.input_fire_cycle_of(plan_[next_f].first_index);
+    const long offered = env_.input_offer_cycle_of(plan_[next_f].first_index);
+    if (last_beat < 0 || start < 0) continue;
+    const long hold = std::max(0, prev.latency - next.latency);
+    const long earliest = last_beat + hold;
+    std::ostringstream os;
+    os << "frame " << next.index << " start: D " << prev.latency << " -> " << next.latency << ", previous frame's "
+       << (prev.has_fault ? "last used beat" : "last beat") << " at cycle " << last_beat
+       << ", start of frame offered at " << offered << ", accepted at " << start << " (" << (start - last_beat)
+       << " cycles after, hold " << hold << ")";
+    if (hold == 0) continue;
+    rep_.note(os.str());
+    if (start < earliest)
+      rep_.fail(os.str() + ": accepted before cycle " + std::to_string(earliest));
+    else if (run_.check_start_hold && !prev.has_fault && offered >= 0 && offered <= earliest && start != earliest)
+      rep_.fail(os.str() + ": expected exactly cycle " + std::to_string(earliest));
+  }
+}
 
 RunReport execute_run(const RunSpec& run, const Settings& settings, Corpus& corpus, unsigned seed) {
   Runner runner(run, settings, corpus, seed);
