@@ -27,21 +27,21 @@ Plan review
        times the buffer due and D passed ``2L + 128``.
      - high
      - ``Drb`` is in slots everywhere and the latency uses ``3 x (Drb + Xs)``.
-     - not yet covered (planned ``latency_l1024``, ``latency_l16``)
+     - ``latency_l1024``, ``latency_l16``
    * - R2
      - A 1,024-pixel slice line is 342 groups (1,026 cycles) but arrives every
        1,024 cycles, so back-to-back 4,096-pixel lines stalled the input.
      - high
      - A short last group takes only its real pixels' cycles and the first
        group of a line takes nothing from the previous group in the loop.
-     - not yet covered (planned ``zero_stall_4096``)
+     - ``zero_stall_4096``, ``zero_stall_noise_6bpp``
    * - R3
      - A flat slice ends with almost nothing buffered while the drain still
        makes ``Drb`` groups of rate due, so the packetizer would run short.
      - high
      - The cap bounds the coded bits by the slice budget minus the mux
        reserve, and zero fill completes every slice to exactly ``SB`` bits.
-     - not yet covered (planned ``slice_size_mixed``)
+     - ``slice_size_mixed`` (the slice size check runs in every test)
    * - R4
      - Noise at 6 bpp with a permissive table overflowed during the initial
        delay, when nothing is removed.
@@ -49,22 +49,23 @@ Plan review
      - The cap is ``min(R(n), SBX - Z(n))``, so the coded bits never run
        ahead of the rate, and validation rejects a forced group larger than
        the per-group rate (code 8).
-     - not yet covered (planned ``noise_6bpp_permissive``,
-       ``cfg_validation``; formal occupancy proof)
+     - ``noise_6bpp_permissive``, ``cfg_validation``, ``cfg_derive_sweep``;
+       the formal occupancy proof is not written
    * - R5
      - A new set made active at the input start of frame would have coded and
        paced the previous frame's tail under the new set.
      - high
      - Two active sets, the set index in every group tag, a start of frame
        waiting while both sets are in use, padding under the frame's own set.
-     - not yet covered (planned ``frames_new_set``, ``framing_error``,
-       ``disable_mid_frame``)
+     - ``frames_new_set``, ``framing_error``, ``disable_mid_frame``
    * - R6
      - The reconstruction loop as first drawn took 6 to 9.7 ns against 5.3 ns.
      - high
      - Power-of-two steps, the line-above and source terms combined before
        the loop, size from a prefix rule, the loop synthesized alone first.
-     - not yet covered (planned ``make synth`` of the loop and the core)
+     - ``make synth TOP=udc_pred_loop`` (+619 ps) and
+       ``make synth TOP=udc_slice_core`` (+0.8 ps), slow corner, no wire
+       delay
    * - R7
      - With fewer than four columns the deal buffer filled to its physical
        size and pixels waited longer than the latency limit.
@@ -73,21 +74,22 @@ Plan review
        the input, and ``dlim`` enters ``D``. A column must hold the part of
        its line that arrives while the other columns are fed, so a limit of a
        quarter line per earlier column would idle the cores at m = 2 and 3.
-     - not yet covered (planned ``latency_m123``)
+     - ``latency_m123``
    * - R8
      - With one-bit units the mux delay was about 100 groups, so slice width
        16 could not validate.
      - medium
      - 16-bit mux words and a 5-bit minimum unit length give ``M`` of 13 to
        22 groups, and L = 16 validates (8-bit, m = 1, 8 bpp with BP off).
-     - not yet covered (planned ``cfg_validation``; formal at L = 16)
+     - ``cfg_validation``, ``latency_l16``; the formal proofs at L = 16 are
+       not written
    * - R9
      - At L = 1,024 and 8 bpp a line is 23.95 bits per group, so a whole
        number per slot drifted between model and design.
      - high
      - ``r(k) = floor((k+1)B/G) - floor(kB/G)`` from a quotient and remainder,
        one rule for rate control, drain and model.
-     - not yet covered (planned ``frac_bpp_l20``)
+     - ``frac_bpp_l20``, ``random_1`` to ``random_4``
    * - R10
      - In 4:2:0, line 1 codes Cr and MAP would predict it from line 0, which
        carries no Cr.
@@ -101,7 +103,7 @@ Plan review
      - high
      - A commit copies the pending registers into a snapshot; derivation and
        status refer to the snapshot only; the race table of the interface.
-     - not yet covered (planned ``reg_races``)
+     - ``reg_races``
 
 Second review of the plan
 -------------------------
@@ -122,14 +124,14 @@ Second review of the plan
      - high
      - Coded bits never exceed ``R(n)``, so every bit is due within the drain
        delay of its group whatever the fill.
-     - not yet covered (planned ``latency_noise_start``)
+     - ``latency_noise_start``
    * - S2
      - Idle slots counted towards a slice's initial delay, so the rate
        controller depended on input timing and the decoder drifted.
      - high
      - Rate control counts groups only; a slice's initial delay is its own
        groups, and idle slots release only a finished slice's bits.
-     - not yet covered (planned ``gap_second_row``)
+     - ``gap_second_row``
    * - S3
      - In 4:2:0, a Cr mux word could need bits from two lines later, far
        beyond the mux delay.
@@ -143,4 +145,65 @@ Second review of the plan
      - high
      - The ``GAP`` register enters ``D`` once per line boundary the drain
        window can span, and ``Drb`` shrinks to keep ``D <= 2L + 128``.
-     - not yet covered (planned ``latency_line_gap``)
+     - ``latency_line_gap``
+
+Faults found while building
+---------------------------
+
+Tests and designers found these faults in the plan or the first
+specification. Each changed the specification as stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - With m = 2 or 3 and a never-idle source, an admission limit of a
+       quarter line per earlier column idled each core for about half a line
+       per line.
+     - high
+     - ``dlim = ceil((m - 1) x L / m) + 8``.
+     - ``latency_m123``
+   * - B2
+     - L = 20, m = 1, 8-bit, 6 bpp validated, but a slice at ``QPmax`` needed
+       952 bits against 810 available, so the exact slice size failed on
+       noise.
+     - high
+     - Code 8 also checks ``Ns x Smin <= SB - X`` (one column) or
+       ``G x Smin <= B - X`` (several columns).
+     - ``cfg_validation``, ``cfg_derive_sweep``
+   * - B3
+     - At L = 256, m = 4 the last groups of a column-0 line waited in the deal
+       buffer and then, because their last bits fell into the next chunk
+       with the mux words requested ahead, for the other columns' chunks:
+       up to 140 cycles late.
+     - high
+     - With several columns the cap keeps every bit of a line, mux reserve
+       included, inside the line's chunk.
+     - ``latency_columns_l256``, ``timeline_sweep``
+   * - B4
+     - A frame whose set has a smaller ``D`` than the previous frame's waited
+       behind the previous frame's tail and was up to 460 cycles late.
+     - medium
+     - The start of such a frame is held ``D_prev - D`` cycles after the
+       previous frame's last beat.
+     - ``frames_smaller_d``
+   * - B5
+     - Starting every slice from a full fullness measure kept the first lines
+       of every slice at a high QP.
+     - medium
+     - Fullness is ``C(n) - R(n - K)`` and starts at 0; the guard holds the
+       first groups to the rate.
+     - ``corpus_8bpp`` (PSNR), ``unit/rc``
+   * - B6
+     - The lag budget assumed a quarter chunk of interleave backlog per
+       earlier column; with m = 2 and 3 the real backlog is larger, so
+       ``DRV_LAG`` overstated the stall the link may take.
+     - low
+     - ``Bint = 8 x ceil((m - 1) x chunk_size / m)``.
+     - ``cfg_derive_sweep`` (value), ``backpressure_long``

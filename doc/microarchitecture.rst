@@ -31,9 +31,9 @@ every group, so a unit always reads ``cfg_sets[tag.set_id]`` for the group in
 hand. ``udc_cfg`` writes a set only while it is free, so a set never changes
 under a frame.
 
-=========================  ======  =================================================
-Signal                     Dir     Meaning
-=========================  ======  =================================================
+=========================  =======  =================================================
+Signal                     Dir      Meaning
+=========================  =======  =================================================
 ``cfg_ife_start_ok``       cfg>ife  a ready, enabled set and a free slot exist
 ``cfg_ife_start_drop``     cfg>ife  no valid set, or the ready set is disabled
 ``cfg_ife_set_id``         cfg>ife  slot the next frame will take
@@ -44,7 +44,7 @@ Signal                     Dir     Meaning
 ``cfg_pkt_frame_valid``    cfg>pkt  pulse with ``cfg_pkt_frame_set``: a frame was bound
 ``pkt_cfg_frame_done``     pkt>cfg  pulse with ``pkt_cfg_frame_set``: the frame's last
                                     packet has been sent, its slot is free
-=========================  ======  =================================================
+=========================  =======  =================================================
 
 Group stream
 ------------

@@ -530,31 +530,31 @@ Derived values
 Every value below is computed by the block from the committed configuration,
 and validation uses them.
 
-=============  ===================================================================
-Value          Rule
-=============  ===================================================================
-``m``          ``pic_width / slice_width``
-``G``          ``ceil(L / 3)``
-``chunk_size`` ``ceil(L x bpp16 / 128)``
-``rq``, ``rr`` ``floor(B / G)``, ``B - rq x G``
-``Ns``         ``G x slice_height``
-``SB``         ``B x slice_height``
-``QPmax``      ``2 x (bpc - 1)``
-``A``          active substreams: 3, or 2 in 4:2:0
-``maxSe``      see `Substream multiplexing`_
-``X``          ``A x (W + maxSe - 1)``
-``M``          ``ceil((W + maxSe - 1) / 5) + 3``
-``Xs``         ``ceil(X / rq)``
-``Smin``       ``max over group types of Smax(QPmax, n)``, must not exceed ``rq``
-``dlim``       deal admission limit, ``ceil((m - 1) x L / m) + 8`` pixels
-``Dmax``       ``2 x L + 128`` cycles
-``Drb``        the largest value for which ``D <= Dmax``
-``K``          ``Drb - M - 1``
-``BS``         ``K x rq``
-``T(i)``       ``(th(i) x BS) >> 8`` for ``i`` from 0 to 14
-``D``          ``dlim + Cpipe + 3 x (Drb + Xs) + gap x (floor((Drb + Xs) / G) + 2)``
-``lag``        ``Rphys - (ceil(B / G) x (Drb + Xs + 1) + X + Bint + 64)`` bits
-=============  ===================================================================
+==============  ===================================================================
+Value           Rule
+==============  ===================================================================
+``m``           ``pic_width / slice_width``
+``G``           ``ceil(L / 3)``
+``chunk_size``  ``ceil(L x bpp16 / 128)``
+``rq``, ``rr``  ``floor(B / G)``, ``B - rq x G``
+``Ns``          ``G x slice_height``
+``SB``          ``B x slice_height``
+``QPmax``       ``2 x (bpc - 1)``
+``A``           active substreams: 3, or 2 in 4:2:0
+``maxSe``       see `Substream multiplexing`_
+``X``           ``A x (W + maxSe - 1)``
+``M``           ``ceil((W + maxSe - 1) / 5) + 3``
+``Xs``          ``ceil(X / rq)``
+``Smin``        ``max over group types of Smax(QPmax, n)``, must not exceed ``rq``
+``dlim``        deal admission limit, ``ceil((m - 1) x L / m) + 8`` pixels
+``Dmax``        ``2 x L + 128`` cycles
+``Drb``         the largest value for which ``D <= Dmax``
+``K``           ``Drb - M - 1``
+``BS``          ``K x rq``
+``T(i)``        ``(th(i) x BS) >> 8`` for ``i`` from 0 to 14
+``D``           ``dlim + Cpipe + 3 x (Drb + Xs) + gap x (floor((Drb + Xs) / G) + 2)``
+``lag``         ``Rphys - (ceil(B / G) x (Drb + Xs + 1) + X + Bint + 64)`` bits
+==============  ===================================================================
 
 ``gap`` is the programmed longest idle time between two input lines, in cycles.
 ``Cpipe = 56`` cycles is the fixed pipeline delay of this implementation from
