@@ -65,7 +65,10 @@ any mutant ran. ``run_mutants.sh`` applies each fault to a copy of ``rtl/``,
 never to the design itself, and runs its test. A build error is not a kill.
 The rows of the units listed in ``units_in_ci.txt`` run in CI. A row leaves the
 table only when its line is gone or it does not build, and later draws only
-add rows.
+add rows. A survivor proved equivalent by eqy is listed in ``equivalent.txt``
+with the command that proves it (``equiv.sh``, about ten minutes each, not run
+in CI). At most two survivors are waived, in ``waivers.txt``, each with its
+reason.
 
 Not run yet
 -----------

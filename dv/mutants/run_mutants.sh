@@ -28,11 +28,12 @@ done
 table=$here/mutants.tsv
 ci_list=$here/units_in_ci.txt
 waiver_list=$here/waivers.txt
+equivalent_list=$here/equivalent.txt
 for file in "$table" "$ci_list"; do
   [[ -f $file ]] || { echo "mutants FAIL: $file is missing"; exit 1; }
 done
 
-declare -A in_ci waived
+declare -A in_ci=() waived=() proven=()
 while read -r unit _; do
   [[ -z $unit || $unit == \#* ]] && continue
   in_ci[$unit]=1
@@ -43,6 +44,14 @@ if [[ -f $waiver_list ]]; then
     [[ -n $reason ]] || { echo "mutants FAIL: waiver $id has no reason"; exit 1; }
     waived[$id]=$reason
   done <"$waiver_list"
+fi
+# Survivors proved equivalent by eqy are listed with the command that proves them.
+if [[ -f $equivalent_list ]]; then
+  while IFS=$'\t' read -r id proof; do
+    [[ -z $id || $id == \#* ]] && continue
+    [[ -n $proof ]] || { echo "mutants FAIL: equivalent $id names no proof"; exit 1; }
+    proven[$id]=$proof
+  done <"$equivalent_list"
 fi
 if [[ ${#waived[@]} -gt 2 ]]; then
   echo "mutants FAIL: ${#waived[@]} waivers, at most two are allowed"
@@ -163,7 +172,7 @@ fi
 # MUTANTS
 results=()
 bad=0
-counts_killed=0 counts_survived=0 counts_waived=0 counts_other=0 counts_skipped=0
+counts_killed=0 counts_survived=0 counts_equivalent=0 counts_waived=0 counts_other=0 counts_skipped=0
 for i in "${!ids[@]}"; do
   id=${ids[$i]} file=${files[$i]} line=${lines[$i]} test=${tests[$i]}
   result=""
@@ -241,7 +250,11 @@ EOF
   case $result in
     KILLED) counts_killed=$((counts_killed + 1)) ;;
     SURVIVED)
-      if [[ -n ${waived[$id]+x} ]]; then
+      if [[ -n ${proven[$id]+x} ]]; then
+        result=EQUIVALENT
+        detail="proved by ${proven[$id]}"
+        counts_equivalent=$((counts_equivalent + 1))
+      elif [[ -n ${waived[$id]+x} ]]; then
         result=WAIVED
         detail="${waived[$id]}"
         counts_waived=$((counts_waived + 1))
@@ -267,6 +280,6 @@ echo
 echo "mutants: results"
 printf '%-4s %-5s %-8s %-18s %-11s %s\n' id unit class test result detail
 printf '%s\n' "${results[@]}"
-echo "mutants: $counts_killed killed, $counts_survived survived, $counts_waived waived," \
+echo "mutants: $counts_killed killed, $counts_survived survived, $counts_equivalent proved equivalent, $counts_waived waived," \
   "$counts_other not run or not built, $counts_skipped not in CI"
 exit $bad

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <random>
 #include <sstream>
 #include <stdexcept>
@@ -888,6 +889,203 @@ std::vector<RunReport> reg_races(const Settings& settings, Corpus& corpus, unsig
   return out;
 }
 
+// DERIVATION SWEEP
+constexpr int kSweepCount = 400;
+constexpr size_t kFailureCap = 40;
+constexpr int kEdgeProbeEvery = 4;  // one commit in four also reads STATUS with setup in E
+
+// Every programmable range, weighted so that about a third of the draws derive code 0
+udc::Config sweep_config(std::mt19937& rng) {
+  auto pick = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
+  auto chance = [&](double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; };
+  udc::Config c;
+  c.enable = chance(0.9);
+  c.ich_en = chance(0.06);
+  c.bp_en = chance(0.06);
+
+  // geometry
+  c.slice_width = chance(0.04) ? pick(4, 1100) : 4 * pick(1, 275);
+  if (chance(0.05))
+    c.pic_width = chance(0.5) ? 5 * c.slice_width : pick(1, 8191);
+  else
+    c.pic_width = pick(1, 4) * c.slice_width;
+  c.slice_height = pick(6, 66);
+  const int rows = pick(1, 4);
+  if (chance(0.02))
+    c.pic_height = 0;
+  else if (chance(0.05))
+    c.pic_height = rows * c.slice_height + pick(1, c.slice_height - 1);
+  else
+    c.pic_height = rows * c.slice_height;
+
+  // format and rate
+  const int legal_bpc[] = {8, 10, 12};
+  c.bpc = chance(0.8) ? legal_bpc[pick(0, 2)] : pick(7, 13);
+  c.chroma = chance(0.7) ? udc::kChroma444 : pick(0, 3);
+  c.ycbcr = chance(0.5);
+  c.bpp16 = pick(90, 200);
+  const int gap_kind = pick(0, 9);
+  c.gap = gap_kind < 4 ? 0 : gap_kind < 7 ? pick(0, 40) : pick(0, 400);
+
+  // rate control
+  c.flat_qp = pick(0, 31);
+  c.first_line_offset = pick(-16, 15);
+  c.flat_threshold = pick(0, 255);
+  for (int& q : c.qp_table) q = pick(0, 31);
+  for (int& t : c.thresh_frac) t = pick(0, 255);
+  if (chance(0.5)) std::sort(c.thresh_frac.begin(), c.thresh_frac.end());
+  return c;
+}
+
+std::string config_text(const udc::Config& c) {
+  std::ostringstream os;
+  os << c.pic_width << "x" << c.pic_height << " L " << c.slice_width << " h " << c.slice_height << " bpc " << c.bpc
+     << " chroma " << c.chroma << (c.ycbcr ? " YCbCr" : " RGB") << " bpp16 " << c.bpp16 << " gap " << c.gap
+     << " ich " << c.ich_en << " bp " << c.bp_en << " enable " << c.enable;
+  return os.str();
+}
+
+// Failures past the cap are only counted
+struct CappedReport {
+  RunReport& rep;
+  long dropped = 0;
+  void fail(const std::string& msg) {
+    if (rep.failures.size() < kFailureCap) rep.fail(msg);
+    else ++dropped;
+  }
+};
+
+bool early_code(udc::Status s) { return s >= udc::Status::SliceWidth && s <= udc::Status::Bpp; }
+
+std::vector<RunReport> cfg_derive_sweep(const CaseSpec& spec, const Settings& settings, Corpus& corpus,
+                                        unsigned seed) {
+  std::vector<RunReport> out;
+  const int count = spec.args.count("count") ? std::stoi(spec.args.at("count")) : kSweepCount;
+  Env env(settings.plusargs, seed);
+  env.reset(kResetCycles);
+  env.tick(2);
+  env.apb_write(kRegIrqEnable, kIrqCfgDone | kIrqCfgError);
+  int seen = 0;
+
+  RunReport rep;
+  rep.label = "derivation sweep";
+  CappedReport capped{rep};
+  std::mt19937 rng(seed);
+  std::map<int, int> codes;
+  StatusFields last{kCfgStateNone, 0, 0};
+  const long start = env.cycle();
+  int edge_probes = 0;
+  for (int i = 0; i < count; ++i) {
+    const udc::Config cfg = sweep_config(rng);
+    udc::Derived drv;
+    const udc::Status model = udc::derive(cfg, drv, settings.impl);
+    const int code = static_cast<int>(model);
+    ++codes[code];
+    const std::string what = "config " + std::to_string(i) + " (" + config_text(cfg) + ", model code " +
+                             std::to_string(code) + ")";
+
+    // program and commit
+    env.apb_write(kRegIrqStatus, 0x3f);
+    for (const RegWrite& w : config_writes(cfg))
+      if (env.apb_write(w.addr, w.data).error) capped.fail(what + ": pslverr on a write of " + hex(w.addr));
+    const long a = env.apb_write(kRegCommit, 1).access_cycle;
+    const long e = a + (early_code(model) ? kTcheck : kTderive);
+
+    // the old state up to E, the new one from E + 1
+    const StatusFields after{model == udc::Status::Ok ? static_cast<int>(kCfgStateValid)
+                                                       : static_cast<int>(kCfgStateError),
+                             code, (model == udc::Status::Ok || last.ready) ? 1 : 0};
+    auto check_status = [&](long setup, StatusFields want) {
+      const uint32_t s = read_at(env, setup, kRegStatus).data;
+      const StatusFields got = status_fields(s);
+      if (got.state != want.state || got.code != want.code || got.ready != want.ready) {
+        std::ostringstream os;
+        os << what << ": STATUS with setup in " << relative(setup, e, "E") << " reads " << hex(s) << " (CFG_STATE "
+           << got.state << ", CODE " << got.code << ", READY " << got.ready << "), expected CFG_STATE " << want.state
+           << ", CODE " << want.code << ", READY " << want.ready;
+        capped.fail(os.str());
+      }
+    };
+    if (i % kEdgeProbeEvery == kEdgeProbeEvery - 1) {
+      check_status(e, {static_cast<int>(kCfgStateBusy), last.code, last.ready});
+      ++edge_probes;
+    }
+    check_status(std::max(env.cycle(), e + 1), after);
+    last = after;
+
+    // derived registers of a valid set
+    if (model == udc::Status::Ok) {
+      const udc::DerivedRegs regs = udc::derived_registers(drv);
+      const std::pair<const char*, std::pair<uint32_t, uint32_t>> expected[] = {
+          {"DRV_CHUNK", {kRegDrvChunk, regs.chunk}},     {"DRV_RATE", {kRegDrvRate, regs.rate}},
+          {"DRV_DELAY", {kRegDrvDelay, regs.delay}},     {"DRV_MUX", {kRegDrvMux, regs.mux}},
+          {"DRV_LATENCY", {kRegDrvLatency, regs.latency}}, {"DRV_BUFFER", {kRegDrvBuffer, regs.buffer}},
+          {"DRV_LAG", {kRegDrvLag, regs.lag}},           {"DRV_DEAL", {kRegDrvDeal, regs.deal}},
+          {"DRV_SLICE", {kRegDrvSlice, regs.slice}}};
+      for (const auto& x : expected) {
+        const uint32_t got = env.apb_read(x.second.first).data;
+        if (got != x.second.second)
+          capped.fail(what + ": " + x.first + " reads " + hex(got) + ", model " + hex(x.second.second));
+      }
+    }
+
+    // event bit and interrupt line
+    const uint32_t irq = env.apb_read(kRegIrqStatus).data & (kIrqCfgDone | kIrqCfgError);
+    const uint32_t want_irq = model == udc::Status::Ok ? kIrqCfgDone : kIrqCfgError;
+    if (irq != want_irq) capped.fail(what + ": IRQ_STATUS configuration bits " + hex(irq) + ", expected " + hex(want_irq));
+    for (long c = a; c <= e + 1; ++c) {
+      if (env.irq_at(c) != (c > e)) {
+        capped.fail(what + ": irq " + (env.irq_at(c) ? "high" : "low") + " in cycle " + relative(c, e, "E"));
+        break;
+      }
+    }
+  }
+  if (capped.dropped) rep.fail(std::to_string(capped.dropped) + " further failures not listed");
+
+  std::ostringstream hist;
+  for (const auto& c : codes) hist << " " << c.first << ":" << c.second;
+  rep.note(std::to_string(count) + " configurations in " + std::to_string(env.cycle() - start) +
+           " cycles, STATUS also read in E for " + std::to_string(edge_probes) + ", codes" + hist.str());
+  if (codes[0] < count / 5) rep.fail("case error: only " + std::to_string(codes[0]) + " draws derive code 0");
+  for (const Violation& v : env.violations()) capped.fail("cycle " + std::to_string(v.cycle) + ": " + v.what);
+  assertions(env, seen, rep);
+  out.push_back(rep);
+
+  // READY SET AFTER ERRORS
+  // A small valid set, then a late and an early failure: the frame that
+  // follows is coded under the valid set.
+  RunReport ready;
+  ready.label = "ready set kept over failed derivations";
+  const udc::Config valid = small_config(64, 2, 8, 144);
+  const udc::Config late_bad = small_config(16, 1, 8, 96);
+  udc::Config early_bad = valid;
+  early_bad.bpc = 9;
+  udc::Derived drv;
+  if (udc::derive(late_bad, drv, settings.impl) != udc::Status::ForcedSize ||
+      udc::derive(early_bad, drv, settings.impl) != udc::Status::Bpc) {
+    ready.fail("case error: the failing sets do not derive codes 8 and 5");
+    out.push_back(ready);
+    return out;
+  }
+  if (program_config(env, valid, settings.impl, ready)) {
+    const std::pair<const udc::Config*, StatusFields> failing[] = {{&late_bad, {kCfgStateError, 8, 1}},
+                                                                   {&early_bad, {kCfgStateError, 5, 1}}};
+    for (const auto& f : failing) {
+      write_pending(env, *f.first);
+      const long a = env.apb_write(kRegCommit, 1).access_cycle;
+      const long e = a + (f.second.code == 5 ? kTcheck : kTderive);
+      expect_status(ready, relative(e + 1, e, "E"), read_at(env, e + 1, kRegStatus).data, f.second);
+    }
+    const udc::Picture pic = make_picture(corpus.image("testsrc2"), valid.pic_width, valid.pic_height, valid.bpc);
+    push_frame(env, valid, pic, 0, false);
+    if (drain(env, frame_bytes(valid), ready)) finish_frames(env, {expect(valid, pic, 0, "testsrc2")}, settings, ready);
+  }
+  for (const Violation& v : env.violations()) ready.fail("cycle " + std::to_string(v.cycle) + ": " + v.what);
+  assertions(env, seen, ready);
+  out.push_back(ready);
+  return out;
+}
+
 }  // namespace
 
 std::vector<RunReport> run_procedure(const CaseSpec& spec, const Settings& settings, Corpus& corpus) {
@@ -896,6 +1094,7 @@ std::vector<RunReport> run_procedure(const CaseSpec& spec, const Settings& setti
   else if (spec.procedure == "cfg_validation") reports = cfg_validation(spec, settings, spec.seed);
   else if (spec.procedure == "reset_first_cycle") reports = reset_first_cycle(settings, corpus, spec.seed);
   else if (spec.procedure == "reg_races") reports = reg_races(settings, corpus, spec.seed);
+  else if (spec.procedure == "cfg_derive_sweep") reports = cfg_derive_sweep(spec, settings, corpus, spec.seed);
   else {
     RunReport r;
     r.fail("unknown procedure " + spec.procedure);

@@ -298,9 +298,15 @@ udc::Config with_columns(udc::Config cfg, int columns) {
   return cfg;
 }
 
-udc::Derived derive_or_die(const udc::Config& cfg, const char* what) {
+udc::Config with_chroma(udc::Config cfg, int chroma) {
+  cfg.chroma = chroma;
+  cfg.ycbcr = true;
+  return cfg;
+}
+
+udc::Derived derive_or_die(const udc::Config& cfg, const char* what, const udc::ImplSupports& impl) {
   udc::Derived drv;
-  const udc::Status status = udc::derive(cfg, drv);
+  const udc::Status status = udc::derive(cfg, drv, impl);
   if (status != udc::Status::Ok) {
     std::fprintf(stderr, "configuration %s is not valid: status %d (%s)\n", what, static_cast<int>(status),
                  udc::status_name(status));

@@ -153,7 +153,9 @@ udc::Picture make_picture(const udc::Config& cfg, Content kind, std::mt19937_64&
 // CONFIGURATIONS
 udc::Config make_config(int slice_width, int bpc, int bpp16, bool ycbcr, int slice_height = 8, int rows = 2);
 udc::Config with_columns(udc::Config cfg, int columns);  // the unit sees column 0
-udc::Derived derive_or_die(const udc::Config& cfg, const char* what);
+udc::Config with_chroma(udc::Config cfg, int chroma);    // 4:2:2 and 4:2:0 code YCbCr
+udc::Derived derive_or_die(const udc::Config& cfg, const char* what,
+                           const udc::ImplSupports& impl = udc::ImplSupports{});
 
 // VERDICT
 // Keeps the first mismatch and counts the rest.

@@ -10,6 +10,9 @@ using namespace udc_unit;
 
 namespace {
 
+// The rate controller implements 4:2:2 and 4:2:0, which the chip's validation still rejects.
+const udc::ImplSupports kRcSupports{true, true, true, false, false};
+
 // SCENARIOS
 enum class Sizes { Model, Random, Max, Min };
 
@@ -105,6 +108,28 @@ std::vector<Scenario> scenarios() {
                    {0, permissive(make_config(24, 8, 100, false, 16, 2)), Sizes::Random, Content::Natural}},
                   100,
                   0});
+  // Subsampled chroma, one column: Smax of the one- and two-unit groups, and
+  // largest sizes at the lowest rate so that the slice end term binds.
+  list.push_back({"rc_chroma_sub",
+                  {{0, permissive(with_chroma(make_config(20, 8, 161, true), udc::kChroma422)), Sizes::Max,
+                    Content::Natural},
+                   {1, permissive(with_chroma(make_config(32, 12, 161, true, 9, 1), udc::kChroma422)), Sizes::Max,
+                    Content::Natural},
+                   {0, with_chroma(make_config(24, 10, 128, true), udc::kChroma422), Sizes::Model, Content::Natural},
+                   {1, permissive(with_chroma(make_config(28, 10, 101, true, 16, 1), udc::kChroma422)), Sizes::Max,
+                    Content::Natural},
+                   {0, permissive(with_chroma(make_config(40, 8, 100, true, 9, 1), udc::kChroma420)), Sizes::Max,
+                    Content::Natural},
+                   {1, permissive(with_chroma(make_config(32, 10, 157, true, 9, 1), udc::kChroma420)), Sizes::Max,
+                    Content::Natural},
+                   {0, with_chroma(make_config(64, 12, 137, true, 9, 1), udc::kChroma420), Sizes::Model, Content::Natural},
+                   {1, permissive(with_chroma(make_config(64, 12, 97, true, 16, 1), udc::kChroma420)), Sizes::Model,
+                    Content::Noise},
+                   {0, with_chroma(make_config(28, 8, 160, true), udc::kChroma422), Sizes::Random, Content::Natural},
+                   {1, with_chroma(make_config(40, 10, 128, true, 9, 1), udc::kChroma420), Sizes::Random,
+                    Content::Natural}},
+                  30,
+                  10});
   return list;
 }
 
@@ -172,7 +197,7 @@ class RcTest {
 void RcTest::build() {
   for (size_t f = 0; f < sc_.frames.size(); ++f) {
     const FrameSpec& spec = sc_.frames[f];
-    frames_.push_back({spec.cfg, derive_or_die(spec.cfg, sc_.name.c_str()), spec.set});
+    frames_.push_back({spec.cfg, derive_or_die(spec.cfg, sc_.name.c_str(), kRcSupports), spec.set});
     Frame& frame = frames_.back();
     const udc::Config& cfg = frame.cfg;
     const udc::Derived& drv = frame.drv;
@@ -180,7 +205,7 @@ void RcTest::build() {
     udc::EncodeResult enc;
     if (spec.sizes == Sizes::Model) {
       const udc::Picture pic = make_picture(cfg, spec.content, rng_);
-      enc = udc::encode(cfg, pic);
+      enc = udc::encode(cfg, pic, kRcSupports);
       if (enc.status != udc::Status::Ok) throw std::runtime_error("model does not encode the frame");
     }
     for (int row = 0; row < rows; ++row) {
@@ -226,13 +251,18 @@ void RcTest::build() {
   }
 }
 
-// Sizes drawn at the size cycle lie between the smallest group and Smax at the group's QP.
+// Sizes drawn at the size cycle lie between the padded minimum of the group's
+// units and Smax at the group's QP.
 int RcTest::draw_size(const Slice& s, int n, int qp) {
-  const int smallest = 3 * udc::kMinUnitBits;
+  int smallest = 0;
+  for (const udc::UnitPlace& unit : s.plan->layout[n].unit)
+    if (unit.present) smallest += unit.len_min;
   const int largest = s.rc->smax_of(n, qp);
   switch (s.sizes) {
-    case Sizes::Max: return (rng_() % 100) < 90 ? largest : largest - static_cast<int>(rng_() % 4);
-    case Sizes::Min: return (rng_() % 100) < 90 ? smallest : smallest + static_cast<int>(rng_() % 4);
+    case Sizes::Max:
+      return (rng_() % 100) < 90 ? largest : std::max(smallest, largest - static_cast<int>(rng_() % 4));
+    case Sizes::Min:
+      return (rng_() % 100) < 90 ? smallest : std::min(largest, smallest + static_cast<int>(rng_() % 4));
     default: break;
   }
   const int pick = static_cast<int>(rng_() % 100);

@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# Proves with eqy that a mutant of mutants.tsv leaves its module unchanged.
+# Usage: equiv.sh ID TOP SOURCE... (sources relative to rtl/)
+set -euo pipefail
+
+here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
+root=$(cd "$here/../.." && pwd)
+id=$1
+top=$2
+shift 2
+sources="$*"
+work=$root/build/equiv_$id
+rm -rf "$work"
+mkdir -p "$work/gold" "$work/gate"
+
+IFS=$'\t' read -r _ _ file _ _ old new _ < <(grep -P "^$id\t" "$here/mutants.tsv")
+cp -a "$root/rtl/." "$work/gold/"
+cp -a "$root/rtl/." "$work/gate/"
+OLD=$old NEW=$new python3 - "$work/gate/${file#rtl/}" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path, encoding="utf-8").read().split("\n")
+hits = [n for n, text in enumerate(lines) if text == os.environ["OLD"]]
+if len(hits) != 1:
+    sys.exit("old text of the mutant found %d times" % len(hits))
+lines[hits[0]] = os.environ["NEW"]
+open(path, "w", encoding="utf-8").write("\n".join(lines))
+PY
+if cmp -s "$work/gold/${file#rtl/}" "$work/gate/${file#rtl/}"; then
+  echo "equiv $id FAIL: the mutant was not applied"
+  exit 1
+fi
+
+cat >"$work/$id.eqy" <<EQY
+[options]
+splitnets on
+
+[gold]
+read_slang --top $top $(for s in $sources; do printf '%s ' "$work/gold/$s"; done)
+prep -top $top
+memory_map
+
+[gate]
+read_slang --top $top $(for s in $sources; do printf '%s ' "$work/gate/$s"; done)
+prep -top $top
+memory_map
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+EQY
+
+cd "$work"
+if eqy -f "$id.eqy" -j "$(nproc)" >"$work/eqy.log" 2>&1 && grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
+  echo "equiv $id PASS: gold and gate $top are equivalent (log $work/eqy.log)"
+else
+  tail -20 "$work/eqy.log"
+  echo "equiv $id FAIL: eqy did not prove equivalence (log $work/eqy.log)"
+  exit 1
+fi
