@@ -70,6 +70,12 @@ with the command that proves it (``equiv.sh``, about ten minutes each, not run
 in CI). At most two survivors are waived, in ``waivers.txt``, each with its
 reason.
 
+The rate buffer's rows are not in CI although its unit test passes. Its mutant
+m05 (the fetch stops packing the next slice's first bytes into the row that ends
+a slice) survives every unit and top-level test, eqy has not been run on it, and
+both waivers are taken by m02 and m21. The rate buffer joins CI once m05 has a
+test that kills it or a proof.
+
 Not run yet
 -----------
 

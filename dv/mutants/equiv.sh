@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Proves with eqy that a mutant of mutants.tsv leaves its module unchanged.
-# Usage: equiv.sh ID TOP SOURCE... (sources relative to rtl/)
+# Usage: [NOMATCH='net ...'] equiv.sh ID TOP SOURCE... (sources relative to rtl/)
+# NOMATCH names internal nets the mutant changes by construction, so eqy
+# proves the logic around them instead of the nets themselves.
 set -euo pipefail
 
 here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
@@ -45,9 +47,10 @@ read_slang --top $top $(for s in $sources; do printf '%s ' "$work/gate/$s"; done
 prep -top $top
 memory_map
 
+$(if [[ -n ${NOMATCH:-} ]]; then printf '[match *]\n'; for n in $NOMATCH; do printf 'gold-nomatch %s\ngate-nomatch %s\n' "$n" "$n"; done; printf '\n'; fi)
 [strategy sby]
 use sby
-depth 2
+depth ${EQY_DEPTH:-2}
 engine smtbmc bitwuzla
 EQY
 
