@@ -88,6 +88,9 @@ package udc_pkg;
   localparam int unsigned RcQpLatency = 2;  // QP request to QP
   localparam int unsigned RcStuffLatency = 1;  // group size to stuffing count
   localparam int unsigned RbufSlotDelay = 16;  // loop exit to drain slot
+  localparam int unsigned PredEntryLatency = 4;  // group valid to loop entry and history candidate
+  localparam int unsigned BpDecLatency = 1;  // group valid to its BP decision
+  localparam int unsigned CfgSettleCycles = 4;  // set write to its first read by a slice core
 
   // STATUS CODES
   typedef enum logic [3:0] {
