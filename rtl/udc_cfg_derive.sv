@@ -196,7 +196,6 @@ module udc_cfg_derive
   logic        [          BpcSeW-1:0] chroma_se;
   logic        [          BpcSeW-1:0] unit_se;
   logic        [          BpcSeW-1:0] format_se;
-  logic                               unsupported;
   logic                               one_col;
   logic        [     SliceGroupW-1:0] budget_groups;  // Ns, or G with two or more columns
   logic        [      SliceBitsW-1:0] budget_bits;  // SB, or B with two or more columns
@@ -221,8 +220,6 @@ module udc_cfg_derive
   assign unit_se = (bp_se > luma_se) ? bp_se : luma_se;
   assign format_se = (chroma_se > unit_se) ? chroma_se : unit_se;
 
-  assign unsupported = (regs_snapshot.chroma != Chroma444) || regs_snapshot.ich_en ||
-      regs_snapshot.bp_en;
 
   // Groups at QPmax must fit the slice with one column and every line with more.
   assign one_col = (work_q.slice_cols == ColsW'(1));
@@ -261,7 +258,8 @@ module udc_cfg_derive
                  (regs_snapshot.bpc != BpcW'(MaxBpc))) begin
       range_code = StatusBpc;
     end else if ((regs_snapshot.chroma == udc_chroma_e'(ChromaReserved)) ||
-                 (!regs_snapshot.ycbcr && (regs_snapshot.chroma != Chroma444))) begin
+                 ((regs_snapshot.chroma != Chroma444) &&
+                  (!regs_snapshot.ycbcr || regs_snapshot.ich_en || regs_snapshot.bp_en))) begin
       range_code = StatusFormat;
     end else if ((regs_snapshot.bpp16 < 8'(MinBpp16)) || (regs_snapshot.bpp16 > 8'(MaxBpp16))) begin
       range_code = StatusBpp;
@@ -448,7 +446,7 @@ module udc_cfg_derive
   assign final_step = (phase_q == PhaseFinal);
   assign removal_bad = sum_neg || (sum[DelayW-1:0] == '0);
 
-  // Codes 8 to 11 in order, with the lag sign of the last step.
+  // Codes 8 to 10 in order, with the lag sign of the last step.
   always_comb begin
     if (work_q.forced_fail) begin
       final_code = StatusForcedSize;
@@ -456,8 +454,6 @@ module udc_cfg_derive
       final_code = StatusLatency;
     end else if (sum_neg) begin
       final_code = StatusRateBuffer;
-    end else if (unsupported) begin
-      final_code = StatusUnsupported;
     end else begin
       final_code = StatusOk;
     end

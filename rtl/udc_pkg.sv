@@ -104,8 +104,7 @@ package udc_pkg;
     StatusBpp         = 4'd7,
     StatusForcedSize  = 4'd8,
     StatusLatency     = 4'd9,
-    StatusRateBuffer  = 4'd10,
-    StatusUnsupported = 4'd11
+    StatusRateBuffer  = 4'd10
   } udc_status_e;
 
   typedef enum logic [1:0] {
