@@ -16,44 +16,11 @@ module udc_ram_sp #(
   // because a macro may change it on a write.
 
 `ifdef UDC_ASAP7_MACROS
-  // MACRO TABLE
-  localparam int NumMacros = 9;
-  localparam int MacroDepth[NumMacros] = '{2048, 256, 256, 256, 128, 64, 64, 64, 64};
-  localparam int MacroWidth[NumMacros] = '{39, 256, 32, 34, 64, 256, 28, 25, 21};
-  // Macro area in um^2 with its 2 um placement halo. Weighing the halo
-  // makes a few large macros win over many small ones of the same bits.
-  localparam int MacroCost[NumMacros] = '{4151, 3278, 569, 595, 530, 1892, 186, 171, 145};
-
-  // TILING CHOICE
-  function automatic int tiling_cost(int tile_depth, int tile_width, int tile_cost);
-    int rows;
-    int columns;
-    rows = (Depth + tile_depth - 1) / tile_depth;
-    columns = (Width + tile_width - 1) / tile_width;
-    return rows * columns * tile_cost;
-  endfunction
-
-  function automatic int cheapest_macro();
-    int best;
-    int best_cost;
-    int cost;
-    best = 0;
-    best_cost = tiling_cost(MacroDepth[0], MacroWidth[0], MacroCost[0]);
-    for (int index = 1; index < NumMacros; index++) begin
-      cost = tiling_cost(MacroDepth[index], MacroWidth[index], MacroCost[index]);
-      if (cost < best_cost) begin
-        best = index;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int FlopMaxBits = 4096;  // larger arrays go to macros
-  localparam bit UseMacro = (Depth * Width) > FlopMaxBits;
+  localparam bit MacroBuild = 1'b1;
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam bit MacroBuild = 1'b0;
 `endif
+  localparam bit UseMacro = MacroBuild && ((Depth * Width) > udc_ram_pkg::FlopMaxBits);
 
   logic read_en;
 
@@ -80,9 +47,9 @@ module udc_ram_sp #(
 
 `ifdef UDC_ASAP7_MACROS
   if (UseMacro) begin : gen_macro
-    localparam int Macro = cheapest_macro();
-    localparam int TileDepth = MacroDepth[Macro];
-    localparam int TileWidth = MacroWidth[Macro];
+    localparam int Macro = udc_ram_pkg::udc_cheapest_sp_macro(Depth, Width);
+    localparam int TileDepth = udc_ram_pkg::SpMacroDepth[Macro];
+    localparam int TileWidth = udc_ram_pkg::SpMacroWidth[Macro];
     localparam int TileAddrWidth = $clog2(TileDepth);
     localparam int Rows = (Depth + TileDepth - 1) / TileDepth;
     localparam int Columns = (Width + TileWidth - 1) / TileWidth;

@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/udc_ram_pkg.sv
 rtl/udc_pkg.sv
 rtl/udc_rst_sync.sv
 rtl/udc_ram_sp.sv

@@ -23,14 +23,14 @@ case $test_name in
   loop)
     top=udc_loop_tb
     exe=udc_loop_test
-    sources=(udc_pkg.sv udc_ram_sp.sv udc_ram_1r1w.sv udc_lbuf.sv udc_pred_front.sv udc_pred_loop.sv udc_pred.sv
+    sources=(udc_pkg.sv udc_ram_pkg.sv udc_ram_sp.sv udc_ram_1r1w.sv udc_lbuf.sv udc_pred_front.sv udc_pred_loop.sv udc_pred.sv
       chk/udc_lbuf_chk.sv chk/udc_pred_chk.sv)
     bench=("$unit/loop/udc_loop_tb.sv" "$unit/loop/udc_loop_test.cpp")
     ;;
   smux)
     top=udc_mux_tb
     exe=udc_mux_test
-    sources=(udc_pkg.sv udc_ram_sp.sv udc_ram_1r1w.sv udc_rate_seq.sv udc_smux_fifo.sv udc_smux.sv
+    sources=(udc_pkg.sv udc_ram_pkg.sv udc_ram_sp.sv udc_ram_1r1w.sv udc_rate_seq.sv udc_smux_fifo.sv udc_smux.sv
       udc_rbuf_store.sv udc_rbuf_sched.sv udc_rbuf.sv chk/udc_smux_chk.sv chk/udc_rbuf_chk.sv)
     bench=("$unit/smux/udc_mux_tb.sv" "$unit/smux/udc_mux_test.cpp")
     ;;
