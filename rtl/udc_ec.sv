@@ -5,8 +5,7 @@ module udc_ec
     input  logic                                                 clk,
     input  logic                                                 rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // A set carries fields for every unit, and this unit reads only its own. Every 4:4:4
-    // group codes all three units, so unit_present is not read.
+    // A set carries fields for every unit, and this unit reads only its own.
     input  udc_cfg_sets_t                                        cfg_sets,
     input  logic                                                 pred_ec_group_valid,
     input  udc_cgroup_t                                          pred_ec_group,
@@ -30,7 +29,8 @@ module udc_ec
   localparam int unsigned PrefixLenW = 4;
   localparam int unsigned PayloadW = 3 * 12;  // three samples of up to 12 bits
   localparam int unsigned PayloadLenW = 6;
-  localparam int unsigned BitsW = 64;  // bits of one substream in one group
+  localparam int unsigned UnitBitsW = 64;  // bits of one unit
+  localparam int unsigned BitsW = 2 * UnitBitsW;  // bits of one substream in one group
   localparam int unsigned MaxWords = 4;
   localparam int unsigned MaxWidth = 12;
   localparam int unsigned IndexBits = HistoryIndexW;
@@ -85,7 +85,14 @@ module udc_ec
   logic       [ PrefixLenW-1:0] luma_prefix_len_now;
   unit_code_t [    NumComp-1:0] unit_now;
 
+  logic       [    NumComp-1:1] present_now;
+  logic                         subsampled_now;
+  logic                         shared_now;
+
   assign depth = cfg_sets[pred_ec_group.tag.set_id].bpc;
+  assign subsampled_now = (cfg_sets[pred_ec_group.tag.set_id].chroma != Chroma444);
+  assign shared_now = (cfg_sets[pred_ec_group.tag.set_id].chroma == Chroma420);
+  assign present_now = subsampled_now ? pred_ec_group.unit_present[NumComp-1:1] : '1;
   assign mid_luma_width = WidthW'(depth) - WidthW'(pred_ec_group.qp >> 1);
   assign mid_chroma_width = WidthW'(depth) - WidthW'((QpW'(pred_ec_group.qp) + QpW'(1)) >> 1);
   assign p_mode = (pred_ec_group.mode == ModeMap) || (pred_ec_group.mode == ModeBp);
@@ -169,6 +176,9 @@ module udc_ec
   logic       [LumaPrefixW-1:0] e1_luma_prefix_q;
   logic       [ PrefixLenW-1:0] e1_luma_prefix_len_q;
   unit_code_t [    NumComp-1:0] e1_unit_q;
+  logic       [    NumComp-1:1] e1_present_q;
+  logic                         e1_subsampled_q;
+  logic                         e1_shared_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,6 +197,9 @@ module udc_ec
       e1_luma_prefix_q     <= '0;
       e1_luma_prefix_len_q <= '0;
       e1_unit_q            <= '0;
+      e1_present_q         <= '0;
+      e1_subsampled_q      <= 1'b0;
+      e1_shared_q          <= 1'b0;
     end else if (pred_ec_group_valid) begin
       e1_tag_q             <= pred_ec_group.tag;
       e1_qp_q              <= pred_ec_group.qp;
@@ -195,6 +208,9 @@ module udc_ec
       e1_luma_prefix_q     <= luma_prefix_now;
       e1_luma_prefix_len_q <= luma_prefix_len_now;
       e1_unit_q            <= unit_now;
+      e1_present_q         <= present_now;
+      e1_subsampled_q      <= subsampled_now;
+      e1_shared_q          <= shared_now;
     end
   end
 
@@ -214,18 +230,45 @@ module udc_ec
   assign luma_len = luma_prefix_end + SsLenW'(e1_unit_q[0].payload_len);
   assign luma_padded = (luma_len < SsLenW'(MinUnitBits)) ? SsLenW'(MinUnitBits) : luma_len;
 
+  // Chroma units, padded to their minimum length, or empty when the group codes none
+  logic [NumComp-1:1][UnitBitsW-1:0] chroma_bits;
+  logic [NumComp-1:1][   SsLenW-1:0] chroma_len;
+  logic [ SsLenW-1:0]                chroma_min_len;
+
+  assign chroma_min_len = e1_subsampled_q ? SsLenW'(MinSubUnitBits) : SsLenW'(MinUnitBits);
+
+  always_comb begin
+    for (int c = 1; c < NumComp; c++) begin
+      chroma_bits[c] = {e1_unit_q[c].prefix, (UnitBitsW - ChromaPrefixW)'(0)} |
+          ({e1_unit_q[c].payload, (UnitBitsW - PayloadW)'(0)} >> e1_unit_q[c].prefix_len);
+      chroma_len[c] = SsLenW'(e1_unit_q[c].prefix_len) + SsLenW'(e1_unit_q[c].payload_len);
+      if (chroma_len[c] < chroma_min_len) begin
+        chroma_len[c] = chroma_min_len;
+      end
+      if (!e1_present_q[c]) begin
+        chroma_bits[c] = '0;
+        chroma_len[c]  = '0;
+      end
+    end
+  end
+
+  // Substream 1 carries Cr behind Cb in 4:2:0, and substream 2 stays empty.
   always_comb begin
     ss_bits_now[0] = {e1_head_q, (BitsW - HeadW)'(0)} |
         ({e1_luma_prefix_q, (BitsW - LumaPrefixW)'(0)} >> e1_head_len_q) |
         ({e1_unit_q[0].payload, (BitsW - PayloadW)'(0)} >> luma_prefix_end);
     ss_len_now[0] = luma_padded + SsLenW'(stuff_now);
-    for (int c = 1; c < NumComp; c++) begin
-      ss_bits_now[c] = {e1_unit_q[c].prefix, (BitsW - ChromaPrefixW)'(0)} |
-          ({e1_unit_q[c].payload, (BitsW - PayloadW)'(0)} >> e1_unit_q[c].prefix_len);
-      ss_len_now[c] = SsLenW'(e1_unit_q[c].prefix_len) + SsLenW'(e1_unit_q[c].payload_len);
-      if (ss_len_now[c] < SsLenW'(MinUnitBits)) begin
-        ss_len_now[c] = SsLenW'(MinUnitBits);
-      end
+    if (e1_shared_q) begin
+      ss_bits_now[1] = {chroma_bits[1], UnitBitsW'(0)} |
+          ({chroma_bits[2], UnitBitsW'(0)} >> chroma_len[1]);
+      ss_len_now[1] = chroma_len[1] + chroma_len[2];
+      ss_bits_now[2] = '0;
+      ss_len_now[2] = '0;
+    end else begin
+      ss_bits_now[1] = {chroma_bits[1], UnitBitsW'(0)};
+      ss_len_now[1]  = chroma_len[1];
+      ss_bits_now[2] = {chroma_bits[2], UnitBitsW'(0)};
+      ss_len_now[2]  = chroma_len[2];
     end
   end
 
@@ -274,15 +317,18 @@ module udc_ec
   end
 
   // STAGE 2: PACKERS
+  // Only substream 1 can take two units of a group.
   for (genvar s = 0; s < NumSubstreams; s++) begin : gen_packer
+    localparam int unsigned PackerBitsW = (s == 1) ? BitsW : UnitBitsW;
+
     udc_ec_packer #(
-        .BitsW   (BitsW),
+        .BitsW   (PackerBitsW),
         .MaxWords(MaxWords)
     ) u_packer (
         .clk          (clk),
         .rst_n        (rst_n),
         .group_valid  (e2_take),
-        .group_bits   (e2_ss_bits_q[s]),
+        .group_bits   (e2_ss_bits_q[s][BitsW-1-:PackerBitsW]),
         .group_len    (e2_ss_len_q[s]),
         .group_close  (e2_tag_q.slice_last),
         .word_count   (ec_smux_count[s]),

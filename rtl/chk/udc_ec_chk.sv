@@ -22,7 +22,11 @@ module udc_ec_chk
     input logic                                          e1_valid_q,
     input logic                                          e2_valid_q,
     input logic                                          e2_take,
-    input logic          [NumSubstreams-1:0][SsLenW-1:0] ss_len_now
+    input logic          [NumSubstreams-1:0][SsLenW-1:0] ss_len_now,
+    input logic          [      NumComp-1:1][SsLenW-1:0] chroma_len,
+    input logic          [      NumComp-1:1]             e1_present_q,
+    input logic                                          e1_subsampled_q,
+    input logic                                          e1_shared_q
 );
 
   localparam int unsigned Depth = 8;
@@ -30,6 +34,7 @@ module udc_ec_chk
   localparam int unsigned AccW = 24;
   localparam int unsigned WordBits = $clog2(MuxWordW);
   localparam int unsigned MaxBits = 64;
+  localparam int unsigned MaxSharedBits = 128;  // two chroma units in substream 1
   localparam int unsigned MaxWords = 4;
 
   // RESET SEEN
@@ -116,11 +121,25 @@ module udc_ec_chk
   end
 
   // INPUT CONTRACT
-  format_a :
+  udc_chroma_e group_chroma;
+
+  assign group_chroma = cfg_sets[pred_ec_group.tag.set_id].chroma;
+
+  units_444_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      pred_ec_group_valid |-> cfg_sets[pred_ec_group.tag.set_id].chroma == Chroma444 &&
-      pred_ec_group.unit_present == '1)
-  else $error("group of a format the entropy coder does not code");
+      pred_ec_group_valid && group_chroma == Chroma444 |-> pred_ec_group.unit_present == '1)
+  else $error("4:4:4 group without all three units");
+
+  units_subsampled_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pred_ec_group_valid && group_chroma != Chroma444 |-> pred_ec_group.unit_present[0] &&
+      pred_ec_group.mode != ModeIch && pred_ec_group.mode != ModeBp)
+  else $error("subsampled group without luma or with a 4:4:4 tool");
+
+  format_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pred_ec_group_valid |-> group_chroma inside {Chroma444, Chroma422, Chroma420})
+  else $error("group of a reserved chroma format");
 
   stuff_pairing_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
@@ -146,9 +165,30 @@ module udc_ec_chk
 
   substream_bits_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      e1_valid_q |-> ss_len_now[0] <= SsLenW'(MaxBits) && ss_len_now[1] <= SsLenW'(MaxBits) &&
-      ss_len_now[2] <= SsLenW'(MaxBits))
+      e1_valid_q |-> ss_len_now[0] <= SsLenW'(MaxBits) &&
+      (SsLenW + 1)'(ss_len_now[1]) <= (SsLenW + 1)'(MaxSharedBits) && ss_len_now[2] <= SsLenW'(MaxBits))
   else $error("substream bits of one group above the packer width");
+
+  // SUBSAMPLED UNITS
+  for (genvar c = 1; c < NumComp; c++) begin : gen_unit
+    unit_padding_a :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+        e1_valid_q && e1_subsampled_q |-> e1_present_q[c] ?
+        chroma_len[c] >= SsLenW'(MinSubUnitBits) : chroma_len[c] == '0)
+    else $error("subsampled chroma unit not padded to its minimum, or bits without a unit");
+  end
+
+  shared_substream_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      e1_valid_q && e1_shared_q |-> ss_len_now[2] == '0 &&
+      ss_len_now[1] == chroma_len[1] + chroma_len[2])
+  else $error("4:2:0 chroma units outside substream 1");
+
+  separate_substreams_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      e1_valid_q && !e1_shared_q |-> ss_len_now[1] == chroma_len[1] &&
+      ss_len_now[2] == chroma_len[2])
+  else $error("chroma unit in the wrong substream");
 
   // WORDS
   for (genvar s = 0; s < NumSubstreams; s++) begin : gen_words
@@ -188,10 +228,10 @@ module udc_ec_chk
     else $error("slice ended without its last word flagged");
   end
 
+  // A group whose words take two cycles sends its lengths with the second.
   no_orphan_word_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      (|ec_smux_count) && !ec_smux_len_valid |=> ec_smux_len_valid &&
-      ec_smux_len.tag.slice_last && (|ec_smux_word_last))
+      (|ec_smux_count) && !ec_smux_len_valid |=> ec_smux_len_valid)
   else $error("words without a group");
 
   // LENGTHS
@@ -224,6 +264,10 @@ module udc_ec_chk
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       ec_smux_count[0] == 3'(MaxWords));
 
+  two_units_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      e1_valid_q && e1_shared_q && e1_present_q == '1);
+
   deferred_word_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) e2_valid_q && !e2_take);
 
@@ -249,5 +293,9 @@ bind udc_ec udc_ec_chk u_ec_chk (
     .e1_valid_q         (e1_valid_q),
     .e2_valid_q         (e2_valid_q),
     .e2_take            (e2_take),
-    .ss_len_now         (ss_len_now)
+    .ss_len_now         (ss_len_now),
+    .chroma_len         (chroma_len),
+    .e1_present_q       (e1_present_q),
+    .e1_subsampled_q    (e1_subsampled_q),
+    .e1_shared_q        (e1_shared_q)
 );
