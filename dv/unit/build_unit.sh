@@ -23,8 +23,8 @@ case $test_name in
   loop)
     top=udc_loop_tb
     exe=udc_loop_test
-    sources=(udc_pkg.sv udc_ram_pkg.sv udc_ram_sp.sv udc_ram_1r1w.sv udc_lbuf.sv udc_pred_front.sv udc_pred_loop.sv udc_pred.sv
-      chk/udc_lbuf_chk.sv chk/udc_pred_chk.sv)
+    sources=(udc_pkg.sv udc_ram_pkg.sv udc_ram_sp.sv udc_ram_1r1w.sv udc_lbuf_lane.sv udc_lbuf.sv udc_pred_front.sv udc_pred_loop.sv udc_pred.sv
+      chk/udc_lbuf_chk.sv chk/udc_lbuf_lane_chk.sv chk/udc_pred_chk.sv)
     bench=("$unit/loop/udc_loop_tb.sv" "$unit/loop/udc_loop_test.cpp")
     ;;
   smux)

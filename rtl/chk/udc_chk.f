@@ -2,6 +2,7 @@ rtl/chk/udc_handshake_chk.sv
 rtl/chk/udc_cfg_chk.sv
 rtl/chk/udc_ife_chk.sv
 rtl/chk/udc_lbuf_chk.sv
+rtl/chk/udc_lbuf_lane_chk.sv
 rtl/chk/udc_pred_chk.sv
 rtl/chk/udc_rc_chk.sv
 rtl/chk/udc_ec_chk.sv

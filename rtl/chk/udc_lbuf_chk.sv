@@ -1,42 +1,18 @@
-// Bound checker of udc_lbuf: window timing, queue bounds and line RAM read and write order.
+// Bound checker of udc_lbuf: window timing and the components a group writes.
 module udc_lbuf_chk
   import udc_pkg::*;
-#(
-    localparam int unsigned WordPix = 4,
-    localparam int unsigned Words = MaxSliceWidth / WordPix,
-    localparam int unsigned WordAddrW = $clog2(Words),
-    localparam int unsigned QueueDepth = 4,
-    localparam int unsigned QueueCountW = $clog2(QueueDepth + 1),
-    localparam int unsigned WindowWords = 3,
-    localparam int unsigned WindowPix = WindowWords * WordPix,
-    localparam int unsigned LineSeqW = 2
-) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input udc_cfg_sets_t                                  cfg_sets,
-    input logic                                           ife_lbuf_group_valid,
-    input udc_gtag_t                                      ife_lbuf_group_tag,
-    input logic                                           lbuf_pred_above_valid,
-    input logic                                           pred_lbuf_wr_valid,
-    input udc_gtag_t                                      pred_lbuf_wr_tag,
-    input logic          [    NumComp-1:0]                pred_lbuf_wr_comp,
-    input logic                                           window_valid_q1,
-    input logic          [AboveWindow-1:0][WindowPix-1:0] window_pick_q1,
-    input logic          [QueueCountW-1:0]                queue_count_q,
-    input logic          [QueueCountW-1:0]                queue_pop,
-    input logic                                           queue_push,
-    input logic                                           slice_start_d1,
-    input logic          [   LineSeqW-1:0]                reader_line_q,
-    input logic          [  WordAddrW-1:0]                reader_word_q,
-    input logic          [   LineSeqW-1:0]                reader_lag_d,
-    input logic                                           fetch_forward_d,
-    input logic                                           fetch_ram_d,
-    input logic                                           wb_valid_q,
-    input logic          [  WordAddrW-1:0]                wb_word_q,
-    input logic          [   LineSeqW-1:0]                wb_line_q
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input udc_cfg_sets_t               cfg_sets,
+    input logic                        ife_lbuf_group_valid,
+    input logic                        lbuf_pred_above_valid,
+    input logic                        pred_lbuf_wr_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input udc_gtag_t                   pred_lbuf_wr_tag,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic          [NumComp-1:0] pred_lbuf_wr_comp
 );
-
-  localparam int unsigned MaxPop = 2;
 
   // RESET SEEN
   // Flops start random, so no property is evaluated before the first reset. The initial
@@ -51,13 +27,29 @@ module udc_lbuf_chk
     end
   end
 
-  udc_cfg_t write_cfg;
+  // Only some fields of the configuration are checked here.
+  // verilator lint_off UNUSEDSIGNAL
+  udc_cfg_t               write_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+  logic     [NumComp-1:0] write_comp;
+  logic     [   PosW+1:0] write_end;
+  logic     [   PosW+1:0] write_width;
 
   assign write_cfg = cfg_sets[pred_lbuf_wr_tag.set_id];
 
-  // Only some fields of the configuration and tags are checked here.
-  logic unused_fields;
-  assign unused_fields = ^{write_cfg, ife_lbuf_group_tag, pred_lbuf_wr_tag};
+  // Components a group codes: Cb unit u in group 2u, Cr unit u in group min(2u + 1, G - 1),
+  // on the lines that carry them.
+  always_comb begin
+    write_comp = '1;
+    write_end = (PosW + 2)'(pred_lbuf_wr_tag.group) * (PosW + 2)'(GroupPix) +
+        (PosW + 2)'(pred_lbuf_wr_tag.last_pix);
+    write_width = (PosW + 2)'(write_cfg.slice_width);
+    if (write_cfg.chroma != Chroma444) begin
+      write_comp[1] = pred_lbuf_wr_tag.chroma_lines[0] && !pred_lbuf_wr_tag.group[0];
+      write_comp[2] = pred_lbuf_wr_tag.chroma_lines[1] &&
+          (pred_lbuf_wr_tag.group[0] || pred_lbuf_wr_tag.line_last);
+    end
+  end
 
   // WINDOW TIMING
   window_latency_a :
@@ -72,127 +64,21 @@ module udc_lbuf_chk
   ))
   else $error("line-above window without a group");
 
-  // QUEUE
-  queue_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    queue_count_q <= QueueCountW'(QueueDepth))
-  else $error("line-above queue over its depth");
-
-  queue_underflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    queue_pop <= queue_count_q && queue_pop <= QueueCountW'(MaxPop))
-  else $error("line-above queue popped below empty");
-
-  queue_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    queue_push && !slice_start_d1 |-> queue_count_q - queue_pop < QueueCountW'(QueueDepth))
-  else $error("line-above queue pushed when full");
-
-  // Off a first line the words of the window are present when it is formed. Entries grow
-  // with the window position, so the last one decides.
-  logic first_line_q1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_line_q1 <= 1'b0;
-    end else if (ife_lbuf_group_valid) begin
-      first_line_q1 <= ife_lbuf_group_tag.first_line;
-    end
-  end
-
-  window_words_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    window_valid_q1 && !first_line_q1 |-> window_pick_q1[AboveWindow-1] != '0 &&
-    (window_pick_q1[AboveWindow-1] >> (int'(queue_count_q) * WordPix)) == '0)
-  else $error("line-above word not yet fetched when the window is formed");
-
-  // READER
-  reader_lag_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    reader_lag_d != LineSeqW'(2))
-  else $error("reader two lines behind the writer");
-
-  one_fetch_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    !(fetch_forward_d && fetch_ram_d))
-  else $error("forward and RAM fetch in one cycle");
-
-  port_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    !(fetch_ram_d && wb_valid_q))
-  else $error("RAM read and write in one cycle");
-
   // WRITER
   write_mask_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    pred_lbuf_wr_valid |-> pred_lbuf_wr_comp == '1)
-  else $error("partial write: the 4:2:0 field merge is not built");
+    pred_lbuf_wr_valid |-> pred_lbuf_wr_comp == write_comp)
+  else $error("write-back components differ from the units the group codes");
 
   write_range_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    pred_lbuf_wr_valid |->
-    int'(pred_lbuf_wr_tag.group) * GroupPix + int'(pred_lbuf_wr_tag.last_pix) <
-    int'(write_cfg.slice_width))
+    pred_lbuf_wr_valid |-> write_end < write_width)
   else $error("write beyond the slice width");
 
-  write_back_once_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) wb_valid_q |=> !wb_valid_q)
-  else $error("two words finished in consecutive cycles");
-
-  // LINE RAM ORDER
-  // Each RAM word records the line that wrote it and whether that content has been
-  // fetched. A read must find the line it fetches, and a write may replace a word only
-  // after its content was fetched for the line being written, unless that line is a
-  // first line.
-  logic [Words-1:0][LineSeqW-1:0] written_line_q;
-  logic [Words-1:0]               fetched_q;
-  logic                           wb_first_line_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_first_line_q <= 1'b0;
-    end else if (pred_lbuf_wr_valid) begin
-      wb_first_line_q <= pred_lbuf_wr_tag.first_line;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      written_line_q <= '0;
-      fetched_q      <= '1;
-    end else begin
-      if (wb_valid_q) begin
-        written_line_q[wb_word_q] <= wb_line_q;
-        fetched_q[wb_word_q]      <= 1'b0;
-      end
-      if (fetch_forward_d || fetch_ram_d) begin
-        fetched_q[reader_word_q] <= 1'b1;
-      end
-    end
-  end
-
-  read_after_write_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    fetch_ram_d |-> written_line_q[reader_word_q] == reader_line_q)
-  else $error("line RAM word read before the line it belongs to wrote it");
-
-  write_after_read_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    wb_valid_q && !wb_first_line_q |-> fetched_q[wb_word_q])
-  else $error("line RAM word overwritten before the line below fetched it");
-
-  forward_match_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    fetch_forward_d |-> wb_valid_q && wb_word_q == reader_word_q && wb_line_q == reader_line_q)
-  else $error("forwarded word is not the one being written");
-
   // COVERAGE
-  forward_c :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) fetch_forward_d);
-
-  full_queue_c :
+  chroma_write_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    queue_count_q == QueueCountW'(QueueDepth));
+    pred_lbuf_wr_valid && write_comp == 3'b101);
 
 endmodule
 
