@@ -24,65 +24,85 @@ module udc_ife_deal
   localparam int unsigned FrameSlots = 2;  // frame in hand and the next one
   localparam int unsigned FrameSlotW = $clog2(FrameSlots + 1);
   localparam int unsigned RemainW = SliceWidthW;
+  localparam int unsigned LineWordW = PosW - SlotW + 1;  // words of a line read so far
+  localparam int unsigned ChromaPosW = PosW - 1;
+  localparam int unsigned UnitW = GroupW - 1;
   localparam logic [1:0] FullLastPix = 2'(GroupPix - 1);
 
   typedef udc_pixel_t [BeatPix-1:0] word_t;
 
   // FRAME QUEUE
-  logic        [FrameSlots-1:0]            frame_set_q;
-  logic                                    frame_head_q;
-  logic        [FrameSlotW-1:0]            frame_count_q;
-  logic                                    frame_tail;
-  logic                                    frame_valid;
-  logic                                    frame_set;
-  logic                                    frame_pop;
+  logic        [FrameSlots-1:0]                         frame_set_q;
+  logic                                                 frame_head_q;
+  logic        [FrameSlotW-1:0]                         frame_count_q;
+  logic                                                 frame_tail;
+  logic                                                 frame_valid;
+  logic                                                 frame_set;
+  logic                                                 frame_pop;
 
   // DEAL RAM
-  logic        [  WordPtrW-1:0]            wr_ptr_q;
-  logic        [  WordPtrW-1:0]            rd_ptr_q;
-  logic        [     WordW-1:0]            ram_rdata;
-  word_t                                   ram_word;
+  logic        [  WordPtrW-1:0]                         wr_ptr_q;
+  logic        [  WordPtrW-1:0]                         rd_ptr_q;
+  logic        [     WordW-1:0]                         ram_rdata;
+  word_t                                                ram_word;
 
   // READ STAGE
   // verilator lint_off UNUSEDSIGNAL
-  udc_cfg_t                                cfg;
+  udc_cfg_t                                             cfg;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [      PosW-1:0]            pos_q;
-  logic        [    GroupW-1:0]            group_q;
-  logic        [     LineW-1:0]            line_q;
-  logic        [PicHeightW-1:0]            pic_line_q;
-  logic        [   RemainW-1:0]            read_remain;
-  logic                                    read_line_last;
-  logic        [           1:0]            read_last_pix;
-  logic        [     SlotW-1:0]            read_offset;
-  logic                                    read_need_word;
-  logic                                    read_word_ready;
-  logic                                    read_slot_free;
-  logic                                    read_go;
-  logic                                    read_word;
-  logic                                    read_slice_last;
-  logic                                    read_frame_last;
-  logic        [           1:0]            read_chroma_lines;
-  udc_gtag_t                               read_tag;
-  logic        [  GroupPix-1:0]            read_from_new;
-  logic        [  GroupPix-1:0][SlotW-1:0] read_slot;
+  logic        [      PosW-1:0]                         pos_q;
+  logic        [    GroupW-1:0]                         group_q;
+  logic        [     LineW-1:0]                         line_q;
+  logic        [PicHeightW-1:0]                         pic_line_q;
+  logic        [   RemainW-1:0]                         read_remain;
+  logic                                                 read_line_last;
+  logic        [           1:0]                         read_last_pix;
+  logic                                                 read_need_word;
+  logic                                                 read_word_ready;
+  logic                                                 read_slot_free;
+  logic                                                 read_go;
+  logic                                                 read_word;
+  logic                                                 read_slice_last;
+  logic                                                 read_frame_last;
+  logic        [           1:0]                         read_chroma_lines;
+  udc_gtag_t                                            read_tag;
+  logic        [ LineWordW-1:0]                         line_words_q;
+  logic        [ LineWordW-1:0]                         read_luma_top;
+  logic        [ LineWordW-1:0]                         read_chroma_top;
+  logic        [ LineWordW-1:0]                         read_top;
+  logic                                                 read_two_words;
+  logic                                                 read_fetch;
+  logic                                                 read_subsampled;
+  logic        [   NumComp-1:1]                         read_codes;
+  logic        [     UnitW-1:0]                         read_unit;
+  logic        [ChromaPosW-1:0]                         read_chroma_last;
+  logic        [  GroupPix-1:0]                         read_from_new;
+  logic        [  GroupPix-1:0][  SlotW-1:0]            read_slot;
+  logic        [  GroupPix-1:0][NumComp-1:1]            read_chroma_new;
+  logic        [  GroupPix-1:0][NumComp-1:1][SlotW-1:0] read_chroma_slot;
 
   // JOIN STAGE
-  logic                                    join_valid_q;
-  logic                                    join_word_q;
-  udc_gtag_t                               join_tag_q;
-  logic        [  GroupPix-1:0]            join_from_new_q;
-  logic        [  GroupPix-1:0][SlotW-1:0] join_slot_q;
-  word_t                                   held_word_q;
-  udc_sgroup_t                             join_group;
+  logic                                                 join_valid_q;
+  logic                                                 join_word_q;
+  udc_gtag_t                                            join_tag_q;
+  logic        [  GroupPix-1:0]                         join_from_new_q;
+  logic        [  GroupPix-1:0][  SlotW-1:0]            join_slot_q;
+  logic        [  GroupPix-1:0][NumComp-1:1]            join_chroma_new_q;
+  logic        [  GroupPix-1:0][NumComp-1:1][SlotW-1:0] join_chroma_slot_q;
+  logic        [   NumComp-1:1]                         join_codes_q;
+  word_t                                                held_word_q;
+  word_t                                                older_word_q;
+  word_t                                                join_newest;
+  word_t                                                join_second;
+  udc_sgroup_t                                          join_group;
 
   // GROUP QUEUE AND ISSUE
-  udc_sgroup_t [GroupSlots-1:0]            slot_group_q;
-  logic                                    slot_wr_q;
-  logic                                    slot_rd_q;
-  logic        [GroupSlotW-1:0]            slot_count_q;
-  logic        [           1:0]            wait_q;
-  logic                                    issue;
+  udc_sgroup_t [GroupSlots-1:0]                         slot_group_q;
+  logic                                                 slot_wr_q;
+  logic                                                 slot_rd_q;
+  logic        [GroupSlotW-1:0]                         slot_count_q;
+  logic        [           1:0]                         wait_q;
+  logic                                                 issue;
 
   // FRAME QUEUE
   // Frames of this column are taken in order. At most two are bound at a
@@ -146,16 +166,49 @@ module udc_ife_deal
   assign read_remain = cfg.slice_width - RemainW'(pos_q);
   assign read_line_last = (read_remain <= RemainW'(GroupPix));
   assign read_last_pix = read_line_last ? 2'(read_remain - 1'b1) : FullLastPix;
-  assign read_offset = pos_q[SlotW-1:0];
 
-  // Lines start on a word, so a group needs a new word when it starts one
-  // or runs past the word it shares with the previous group.
-  assign read_need_word = (read_offset == '0) ||
-      (((SlotW + 1)'(read_offset) + (SlotW + 1)'(read_last_pix)) >= (SlotW + 1)'(BeatPix));
+  // CHROMA UNITS
+  // In 4:2:2 and 4:2:0 chroma sample t of a line sits in the even slot 2t of the beats. Cb
+  // unit u is coded in group 2u and Cr unit u in group min(2u + 1, G - 1), so group k codes
+  // unit k >> 1 of either, and its samples are 3u to 3u + 2, the last real one repeated.
+  assign read_subsampled = (cfg.chroma != Chroma444);
+  assign read_unit = UnitW'(group_q >> 1);
+  assign read_chroma_last = ChromaPosW'(cfg.slice_width >> 1) - 1'b1;
+  assign read_codes[1] = !read_subsampled || (read_chroma_lines[0] && !group_q[0]);
+  assign read_codes[2] = !read_subsampled ||
+      (read_chroma_lines[1] && (group_q[0] || read_line_last));
+
+  // WORDS OF THE GROUP
+  // Lines start on a word. A group needs every word up to the one holding its last pixel,
+  // and a Cb unit also the one holding its last chroma sample, up to a word past its own
+  // pixels. When both are still to be read, the first is read alone in a cycle before.
+  always_comb begin
+    logic [ChromaPosW-1:0] chroma_top;
+    chroma_top = ChromaPosW'(read_unit) * ChromaPosW'(GroupPix) + ChromaPosW'(GroupPix - 1);
+    if (chroma_top > read_chroma_last) begin
+      chroma_top = read_chroma_last;
+    end
+    read_chroma_top = (read_subsampled && (read_codes != '0)) ? LineWordW'(chroma_top >> 1) : '0;
+  end
+
+  assign read_luma_top = LineWordW'((pos_q + PosW'(read_last_pix)) >> SlotW);
+  assign read_top = (read_chroma_top > read_luma_top) ? read_chroma_top : read_luma_top;
+  assign read_need_word = (read_top >= line_words_q);
+  assign read_two_words = (read_top > line_words_q);
   assign read_word_ready = (wr_ptr_q != rd_ptr_q);
   assign read_slot_free = (GroupSlotW'(join_valid_q) + slot_count_q) < GroupSlotW'(GroupSlots);
-  assign read_go = frame_valid && read_slot_free && (!read_need_word || read_word_ready);
-  assign read_word = read_go && read_need_word;
+  assign read_go = frame_valid && read_slot_free && !read_two_words &&
+      (!read_need_word || read_word_ready);
+  assign read_fetch = frame_valid && read_two_words && read_word_ready;
+  assign read_word = read_go ? read_need_word : read_fetch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_words_q <= '0;
+    end else if (read_word || (read_go && read_line_last)) begin
+      line_words_q <= (read_go && read_line_last) ? '0 : line_words_q + 1'b1;
+    end
+  end
 
   assign read_slice_last = read_line_last && (line_q == LineW'(cfg.slice_height - 1'b1));
   assign read_frame_last = read_line_last && (pic_line_q == cfg.pic_height - 1'b1);
@@ -189,16 +242,35 @@ module udc_ife_deal
     read_tag.last_pix     = read_last_pix;
   end
 
-  // Pixel j of the group is position min(j, last_pix) of the group. Positions
-  // past the word held from the previous group come from the new word.
+  // Pixel j of the group is position min(j, last_pix) of the group. A sample
+  // comes from the newest word read or the one before it.
   always_comb begin
     for (int unsigned pix = 0; pix < GroupPix; pix++) begin
-      logic [SlotW:0] place;
+      logic [PosW-1:0] place;
 
-      place = (SlotW + 1)'(read_offset) +
-          (SlotW + 1)'((2'(pix) > read_last_pix) ? read_last_pix : 2'(pix));
-      read_from_new[pix] = (read_offset == '0) || place[SlotW];
+      place = pos_q + PosW'((2'(pix) > read_last_pix) ? read_last_pix : 2'(pix));
+      read_from_new[pix] = (LineWordW'(place >> SlotW) == read_top);
       read_slot[pix] = place[SlotW-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned pix = 0; pix < GroupPix; pix++) begin
+      logic [ChromaPosW-1:0] sample;
+
+      sample = ChromaPosW'(read_unit) * ChromaPosW'(GroupPix) + ChromaPosW'(pix);
+      if (sample > read_chroma_last) begin
+        sample = read_chroma_last;
+      end
+      for (int unsigned comp = 1; comp < NumComp; comp++) begin
+        if (read_subsampled) begin
+          read_chroma_new[pix][comp]  = (LineWordW'(sample >> 1) == read_top);
+          read_chroma_slot[pix][comp] = {sample[0], 1'b0};
+        end else begin
+          read_chroma_new[pix][comp]  = read_from_new[pix];
+          read_chroma_slot[pix][comp] = read_slot[pix];
+        end
+      end
     end
   end
 
@@ -226,7 +298,7 @@ module udc_ife_deal
     if (!rst_n) begin
       join_valid_q <= 1'b0;
       join_word_q  <= 1'b0;
-    end else if (read_go || join_valid_q) begin
+    end else if (read_go || read_word || join_valid_q || join_word_q) begin
       join_valid_q <= read_go;
       join_word_q  <= read_word;
     end
@@ -234,25 +306,41 @@ module udc_ife_deal
 
   always_ff @(posedge clk) begin
     if (read_go) begin
-      join_tag_q      <= read_tag;
-      join_from_new_q <= read_from_new;
-      join_slot_q     <= read_slot;
+      join_tag_q         <= read_tag;
+      join_from_new_q    <= read_from_new;
+      join_slot_q        <= read_slot;
+      join_chroma_new_q  <= read_chroma_new;
+      join_chroma_slot_q <= read_chroma_slot;
+      join_codes_q       <= read_codes;
     end
   end
+
+  // A component a subsampled group does not code is zero.
+  assign join_newest = join_word_q ? ram_word : held_word_q;
+  assign join_second = join_word_q ? held_word_q : older_word_q;
 
   always_comb begin
     join_group.tag = join_tag_q;
     for (int unsigned pix = 0; pix < GroupPix; pix++) begin
-      join_group.pix[pix] = join_from_new_q[pix] ? ram_word[join_slot_q[pix]] :
-          held_word_q[join_slot_q[pix]];
+      join_group.pix[pix][0] = join_from_new_q[pix] ? join_newest[join_slot_q[pix]][0] :
+          join_second[join_slot_q[pix]][0];
+      for (int unsigned comp = 1; comp < NumComp; comp++) begin
+        join_group.pix[pix][comp] = join_chroma_new_q[pix][comp] ?
+            join_newest[join_chroma_slot_q[pix][comp]][comp] :
+            join_second[join_chroma_slot_q[pix][comp]][comp];
+        if (!join_codes_q[comp]) begin
+          join_group.pix[pix][comp] = '0;
+        end
+      end
     end
   end
 
   // The RAM output is copied, because a later read replaces it while the
   // next group may still take pixels from this word.
   always_ff @(posedge clk) begin
-    if (join_valid_q && join_word_q) begin
-      held_word_q <= ram_word;
+    if (join_word_q) begin
+      held_word_q  <= ram_word;
+      older_word_q <= held_word_q;
     end
   end
 

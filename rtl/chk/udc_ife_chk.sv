@@ -16,6 +16,7 @@ module udc_ife_chk
     input logic                                       s_axis_tlast,
     input logic                                       cfg_ife_start_ok,
     input logic                                       cfg_ife_start_drop,
+    input logic                                       cfg_ife_set_id,
     input logic          [LatencyW-1:0]               cfg_ife_start_latency,
     input logic                                       ife_cfg_start,
     input logic          [NumCores-1:0]               ife_core_group_valid,
@@ -170,17 +171,43 @@ module udc_ife_chk
   cover property (@(posedge clk) disable iff (checks_off) sof_offered && !hold_over ##1 ife_cfg_start);
 
   // DEAL BUFFERS AND GROUP STREAM
-  udc_gtag_t [NumCores-1:0]               group_tag;
+  udc_gtag_t [       NumCores-1:0]               group_tag;
   // verilator lint_off UNUSEDSIGNAL
-  udc_gtag_t [NumCores-1:0]               prev_tag_q;
+  udc_gtag_t [       NumCores-1:0]               prev_tag_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [NumCores-1:0]               prev_valid_q;
-  logic      [NumCores-1:0][    OccW-1:0] issued;
-  logic      [NumCores-1:0][WordPtrW-1:0] words;
+  logic      [       NumCores-1:0]               prev_valid_q;
+  logic      [       NumCores-1:0][    OccW-1:0] issued;
+  logic      [       NumCores-1:0][WordPtrW-1:0] words;
 
   // verilator lint_off UNUSEDSIGNAL
-  udc_cfg_t  [NumCores-1:0]               group_cfg;
+  udc_cfg_t  [       NumCores-1:0]               group_cfg;
   // verilator lint_on UNUSEDSIGNAL
+
+  // SET SETTLING
+  // A set is written in its start cycle and read by a core no earlier than
+  // CfgSettleCycles later, so no group of that set is issued before.
+  logic      [CfgSettleCycles-1:0]               settle_start;
+  logic      [CfgSettleCycles-1:0]               settle_set;
+  logic      [CfgSettleCycles-1:1]               settle_start_q;
+  logic      [CfgSettleCycles-1:1]               settle_set_q;
+
+  assign settle_start = {settle_start_q, ife_cfg_start};
+  assign settle_set   = {settle_set_q, cfg_ife_set_id};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_start_q <= '0;
+      settle_set_q   <= '0;
+    end else begin
+      settle_start_q <= settle_start[CfgSettleCycles-2:0];
+      settle_set_q   <= settle_set[CfgSettleCycles-2:0];
+    end
+  end
+
+  // Chroma units a subsampled group codes: Cb unit u in group 2u, Cr unit u
+  // in group min(2u + 1, G - 1), on the lines that carry them.
+  logic [NumCores-1:0][NumComp-1:1] group_codes;
+  logic [NumCores-1:0]              group_settling;
 
   // Per-column nets live in arrays outside the loop, because Verilator mixes
   // up nets local to a generate block in multi-cycle properties.
@@ -190,6 +217,34 @@ module udc_ife_chk
     assign group_cfg[col] = cfg_sets[group_tag[col].set_id];
     assign issued[col]    = OccW'(group_tag[col].last_pix) + 1'b1;
     assign words[col]     = wr_ptr_q[col] - rd_ptr_q[col];
+
+    always_comb begin
+      group_settling[col] = 1'b0;
+      for (int cycle = 0; cycle < CfgSettleCycles; cycle++) begin
+        if (settle_start[cycle] && settle_set[cycle] == group_tag[col].set_id) begin
+          group_settling[col] = 1'b1;
+        end
+      end
+    end
+
+    assign group_codes[col][1] = group_tag[col].chroma_lines[0] && !group_tag[col].group[0];
+    assign group_codes[col][2] = group_tag[col].chroma_lines[1] &&
+        (group_tag[col].group[0] || group_tag[col].line_last);
+
+    settle_a :
+    assert property (@(posedge clk) disable iff (checks_off)
+        ife_core_group_valid[col] |-> !group_settling[col])
+    else $error("column %0d: group issued within CfgSettleCycles of its set's start", col);
+
+    for (genvar comp = 1; comp < NumComp; comp++) begin : gen_uncoded
+      for (genvar pix = 0; pix < GroupPix; pix++) begin : gen_pix
+        uncoded_zero_a :
+        assert property (@(posedge clk) disable iff (checks_off)
+            ife_core_group_valid[col] && group_cfg[col].chroma != Chroma444 &&
+            !group_codes[col][comp] |-> ife_core_group[col].pix[pix][comp] == '0)
+        else $error("column %0d: component a subsampled group does not code is not zero", col);
+      end
+    end
 
     // Occupancy
     occ_range_a :
@@ -382,6 +437,7 @@ bind udc_ife udc_ife_chk u_ife_chk (
     .s_axis_tlast(s_axis_tlast),
     .cfg_ife_start_ok(cfg_ife_start_ok),
     .cfg_ife_start_drop(cfg_ife_start_drop),
+    .cfg_ife_set_id(cfg_ife_set_id),
     .cfg_ife_start_latency(cfg_ife_start_latency),
     .ife_cfg_start(ife_cfg_start),
     .ife_core_group_valid(ife_core_group_valid),
