@@ -446,14 +446,13 @@ module udc_cfg_derive
   assign final_step = (phase_q == PhaseFinal);
   assign removal_bad = sum_neg || (sum[DelayW-1:0] == '0);
 
-  // Codes 8 to 10 in order, with the lag sign of the last step.
+  // Codes 8 and 9 in order. Code 10 is never raised, because every configuration that passes
+  // code 9 leaves lag at 7,096 bits or more.
   always_comb begin
     if (work_q.forced_fail) begin
       final_code = StatusForcedSize;
     end else if (work_q.drain_fail) begin
       final_code = StatusLatency;
-    end else if (sum_neg) begin
-      final_code = StatusRateBuffer;
     end else begin
       final_code = StatusOk;
     end

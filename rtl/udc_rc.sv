@@ -58,20 +58,42 @@ module udc_rc
   localparam rc_head_t SatMax = rc_head_t'((1 << (SatW - 1)) - 1);
   localparam rc_head_t SatMin = -rc_head_t'(1 << (SatW - 1));
 
-  // Values that follow a configuration set. With one column E(n) = SB - X - Z(n) over the
-  // slice. With more, E(n) ends every line l at (l + 1) x B - X, so a line start steps E by
-  // B - Z(line) plus its first group, from E(-1) = -X.
+  // Fields of a set, copied from cfg_sets with at most one compare per field.
   typedef struct packed {
-    logic [QpTableEntries-1:0][QpW-1:0] table_norm;  // min(qp_table, QPmax)
+    logic [QpTableEntries-1:0][QpW-1:0]    table_norm;         // min(qp_table, QPmax)
+    logic signed [QpW-1:0]                 first_line_offset;
+    logic [QpW-1:0]                        qp_max;
+    logic [QpW-1:0]                        flat_qp;
+    logic [NumThresholds-1:0][BufferW-1:0] thresh;
+    logic [NumThresholds-1:0]              start_flags;        // 0 >= T(i)
+    logic                                  multi_col;
+    logic                                  odd_groups;
+    logic                                  odd_last_row;       // odd 4:2:0 picture, one column
+    logic                                  single_row;
+    logic [BpcW-1:0]                       bpc;
+    udc_chroma_e                           chroma;
+    logic [PicHeightW-1:0]                 pic_height;
+    logic [SliceHeightW-1:0]               slice_height;
+    logic [SliceGroupW-1:0]                slice_groups;
+    logic [GroupW-1:0]                     groups;
+    logic [ChunkW-1:0]                     chunk_size;
+    logic [SliceBitsW-1:0]                 slice_bits;
+    logic [ReserveW-1:0]                   mux_reserve;
+    logic [DelayW-1:0]                     removal_delay;
+    logic [RateQW-1:0]                     rate_q;
+    logic [GroupW-1:0]                     rate_r;
+  } rc_set_t;
+
+  // Values derived from the copy one cycle later. With one column E(n) = SB - X - Z(n) over
+  // the slice. With more, E(n) ends every line l at (l + 1) x B - X, so a line start steps E
+  // by B - Z(line) plus its first group, from E(-1) = -X.
+  typedef struct packed {
     logic [QpTableEntries-1:0][QpW-1:0] table_first;  // with the first-line offset
-    logic [NumThresholds-1:0] start_flags;  // 0 >= T(i)
-    logic multi_col;
     rc_bits_t room_start;  // E(-1)
     rc_bits_t room_start_last;  // last slice row of an odd 4:2:0 picture, one column
     rc_head_t room_start_sat;
     rc_head_t room_start_last_sat;
     logic [ChromaSets-1:0][IncW-1:0] line_step;  // by the line's chroma components
-    logic single_row;
   } rc_derived_t;
 
   // The request side and the size side run apart by up to three groups. They meet in two
@@ -225,7 +247,40 @@ module udc_rc
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic rc_derived_t derive(input udc_cfg_t cfg);
+  function automatic rc_set_t copy_set(input udc_cfg_t cfg);
+    rc_set_t result;
+    for (int i = 0; i < QpTableEntries; i++) begin
+      result.table_norm[i] = (cfg.qp_table[i] > cfg.qp_max) ? cfg.qp_max : cfg.qp_table[i];
+    end
+    for (int i = 0; i < NumThresholds; i++) begin
+      result.start_flags[i] = (cfg.thresh[i] == '0);
+    end
+    result.first_line_offset = cfg.first_line_offset;
+    result.qp_max            = cfg.qp_max;
+    result.flat_qp           = cfg.flat_qp;
+    result.thresh            = cfg.thresh;
+    result.multi_col         = (cfg.slice_cols != 3'(SingleCol));
+    result.odd_groups        = cfg.groups[0];
+    result.odd_last_row      = !result.multi_col && cfg.chroma == Chroma420 && cfg.pic_height[0];
+    result.single_row        = (cfg.pic_height == PicHeightW'(cfg.slice_height));
+    result.bpc               = cfg.bpc;
+    result.chroma            = cfg.chroma;
+    result.pic_height        = cfg.pic_height;
+    result.slice_height      = cfg.slice_height;
+    result.slice_groups      = cfg.slice_groups;
+    result.groups            = cfg.groups;
+    result.chunk_size        = cfg.chunk_size;
+    result.slice_bits        = cfg.slice_bits;
+    result.mux_reserve       = cfg.mux_reserve;
+    result.removal_delay     = cfg.removal_delay;
+    result.rate_q            = cfg.rate_q;
+    result.rate_r            = cfg.rate_r;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rc_derived_t derive(input rc_set_t set);
     rc_derived_t                   result;
     logic signed [        QpW+1:0] shifted;
     logic        [SliceGroupW+4:0] groups_total;
@@ -240,42 +295,36 @@ module udc_rc
     rc_bits_t                      first_size;
     udc_gtag_t                     first_tag;
     for (int i = 0; i < QpTableEntries; i++) begin
-      result.table_norm[i] = (cfg.qp_table[i] > cfg.qp_max) ? cfg.qp_max : cfg.qp_table[i];
-      shifted = (QpW + 2)'(signed'({1'b0, result.table_norm[i]})) +
-          (QpW + 2)'(cfg.first_line_offset);
+      shifted = (QpW + 2)'(signed'({1'b0, set.table_norm[i]})) + (QpW + 2)'(set.first_line_offset);
       if (shifted < 0) begin
         result.table_first[i] = '0;
-      end else if (shifted > (QpW + 2)'(signed'({1'b0, cfg.qp_max}))) begin
-        result.table_first[i] = cfg.qp_max;
+      end else if (shifted > (QpW + 2)'(signed'({1'b0, set.qp_max}))) begin
+        result.table_first[i] = set.qp_max;
       end else begin
         result.table_first[i] = QpW'(shifted);
       end
     end
-    for (int i = 0; i < NumThresholds; i++) begin
-      result.start_flags[i] = (cfg.thresh[i] == '0);
-    end
-    result.multi_col = (cfg.slice_cols != 3'(SingleCol));
 
     // Z(-1), the QPmax midpoint bits of the whole slice: 7 per group and 10 per chroma
     // unit pair or subsampled unit, written as shifts and adds.
-    groups_total = (SliceGroupW + 5)'(cfg.slice_groups);
-    odd_lines    = cfg.groups[0] ? (SliceGroupW + 5)'(cfg.slice_height) : '0;
-    case (cfg.chroma)
+    groups_total = (SliceGroupW + 5)'(set.slice_groups);
+    odd_lines    = set.odd_groups ? (SliceGroupW + 5)'(set.slice_height) : '0;
+    case (set.chroma)
       Chroma422:
       slice_floor = (groups_total << 4) + groups_total + (odd_lines << 3) + (odd_lines << 1);
       Chroma420:
       slice_floor = (groups_total << 3) + (groups_total << 2) + (odd_lines << 2) + odd_lines;
       default: slice_floor = (groups_total << 4) + groups_total;
     endcase
-    sub_units   = (GroupW + 1)'(cfg.groups) + (GroupW + 1)'(1);
+    sub_units   = (GroupW + 1)'(set.groups) + (GroupW + 1)'(1);
     extra_units = (GroupW + 5)'(sub_units >> 1);
-    if (result.multi_col) begin
-      result.room_start = -rc_bits_t'(cfg.mux_reserve);
+    if (set.multi_col) begin
+      result.room_start = -rc_bits_t'(set.mux_reserve);
     end else begin
-      result.room_start = rc_bits_t'(cfg.slice_bits) - rc_bits_t'(cfg.mux_reserve) -
+      result.room_start = rc_bits_t'(set.slice_bits) - rc_bits_t'(set.mux_reserve) -
           rc_bits_t'(slice_floor);
     end
-    if (!result.multi_col && cfg.chroma == Chroma420 && cfg.pic_height[0]) begin
+    if (set.odd_last_row) begin
       result.room_start_last = result.room_start - (rc_bits_t'(extra_units) << 3) -
           (rc_bits_t'(extra_units) << 1);
     end else begin
@@ -286,140 +335,150 @@ module udc_rc
 
     // Line start steps, B - Z(line) and the first group. Validation keeps B - Z(line) at X or
     // more with several columns, so the step is positive and within a chunk and a group.
-    line_bits = rc_bits_t'(cfg.chunk_size) << 3;
-    luma_floor = (rc_bits_t'(cfg.groups) << 3) - rc_bits_t'(cfg.groups);
+    line_bits = rc_bits_t'(set.chunk_size) << 3;
+    luma_floor = (rc_bits_t'(set.groups) << 3) - rc_bits_t'(set.groups);
     unit_floor = (rc_bits_t'(extra_units) << 3) + (rc_bits_t'(extra_units) << 1);
     for (int comps = 0; comps < ChromaSets; comps++) begin
       first_tag              = '0;
       first_tag.line_first   = 1'b1;
-      first_tag.line_last    = (cfg.groups == GroupW'(1));
+      first_tag.line_last    = (set.groups == GroupW'(1));
       first_tag.chroma_lines = 2'(comps);
-      first_size             = rc_bits_t'(smax_at_qpmax(units_of(cfg.chroma, first_tag)));
-      if (cfg.chroma == Chroma444) begin
-        line_floor = (rc_bits_t'(cfg.groups) << 4) + rc_bits_t'(cfg.groups);
+      first_size             = rc_bits_t'(smax_at_qpmax(units_of(set.chroma, first_tag)));
+      if (set.chroma == Chroma444) begin
+        line_floor = (rc_bits_t'(set.groups) << 4) + rc_bits_t'(set.groups);
       end else begin
         line_floor = luma_floor + (comps[0] ? unit_floor : '0) + (comps[1] ? unit_floor : '0);
       end
       result.line_step[comps] = IncW'(line_bits - line_floor + first_size);
     end
-    result.single_row = (cfg.pic_height == PicHeightW'(cfg.slice_height));
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // DERIVED VALUES PER SET
-  // The set a frame uses is written at its start, several cycles before its first request,
-  // so these registers simply follow both sets every cycle.
+  // SET REGISTERS
+  // A set is written CfgSettleCycles or more before its first group reaches this unit. Each
+  // set is copied in the first cycle and derived in the second, so no path runs from
+  // cfg_sets into the group pipeline.
+  rc_set_t     [1:0] set_q;
   rc_derived_t [1:0] derived_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      set_q     <= '0;
       derived_q <= '0;
     end else begin
       for (int set = 0; set < 2; set++) begin
-        derived_q[set] <= derive(cfg_sets[set]);
+        set_q[set]     <= copy_set(cfg_sets[set]);
+        derived_q[set] <= derive(set_q[set]);
       end
     end
   end
 
   // REQUEST STAGE 0
-  logic                                      req_accept;
-  logic                                      req_first;
+  logic req_accept;
+  logic req_first;
+  rc_derived_t req_derived;
+  logic slice_set_q;
+  logic [1:0] cur_restart_set;
+  logic [1:0] cur_advance_set;
+  logic [CountW-1:0] group_count_q;
+  logic [CountW-1:0] group_count_now;
+  logic index_below_two;
+  logic index_below_three;
+  logic [RingW-1:0] req_ptr_q;
+  logic [RingW-1:0] req_result_ptr;
+
+  logic cur_restart;
+  logic cur_advance;
+  logic catchup_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  udc_cfg_t                                  req_cfg;
-  udc_cfg_t                                  gen_cfg;
+  logic [GroupW-1:0] cur_group;  // observed by the checker
+  logic [1:0][GroupW-1:0] cur_group_set;
+  logic [GroupW-1:0] lag_group;  // the lagged sequence serves its sum only
+  logic [RateQW-1:0] lag_rate;
   /* verilator lint_on UNUSEDSIGNAL */
-  rc_derived_t                               req_derived;
-  logic                                      slice_set_q;
-  logic                                      gen_set;
-  logic        [        CountW-1:0]          group_count_q;
-  logic        [        CountW-1:0]          group_count_now;
-  logic                                      index_below_two;
-  logic                                      index_below_three;
-  logic        [         RingW-1:0]          req_ptr_q;
-  logic        [         RingW-1:0]          req_result_ptr;
+  logic [RateQW-1:0] cur_rate;
+  logic [SliceBitsW-1:0] cur_sum;
+  logic [1:0][RateQW-1:0] cur_rate_set;
+  logic [1:0][SliceBitsW-1:0] cur_sum_set;
+  logic lag_on_q;
+  logic lag_on_now;
+  logic [DelayW-1:0] lag_left_q;
+  logic [DelayW-1:0] lag_left_now;
+  logic lag_due;
+  logic lag_restart;
+  logic lag_advance;
+  logic [SliceBitsW-1:0] lag_sum;
 
-  logic                                      cur_restart;
-  logic                                      cur_advance;
-  logic                                      catchup_q;
+  logic [PicHeightW-1:0] lines_after_q;
+  logic [PicHeightW-1:0] lines_after_now;
+  logic next_last_row_q;
+  logic last_row_now;
+
+  units_e req_units;
+  smax_row_t req_smax;
+  logic [SmaxW-1:0] req_qpmax_size;
+  logic req_line_step;
+  logic [IncW-1:0] req_room_inc;
+  logic [RateQW-1:0] req_rate;
+  rc_bits_t req_rate_sum;
+  rc_bits_t req_removal;
+  rc_bits_t room_q;
+  rc_bits_t room_start_now;
+  rc_bits_t room_prev;
+  rc_bits_t room_now;
+  rc_bits_t cap_diff;
+  rc_bits_t cap_now;
+  rc_head_t room_start_sat;
+  rc_head_t rate_margin_now;
+  rc_head_t room_margin_now;
+
+  rc_head_t rate_margin1_q;
+  rc_head_t rate_margin2_q;
+  rc_head_t room_margin1_q;
+  rc_head_t room_margin2_q;
+  rc_head_t room_start_sat_q;
+  logic [RateQW-1:0] rate1_q;
+  logic [PairW-1:0] rate_pair_q;
+  logic [IncW-1:0] room_inc1_q;
+  logic [IncPairW-1:0] room_inc_pair_q;
+  rc_head_t rate_margin1;
+  rc_head_t rate_margin2;
+  rc_head_t room_margin1;
+  rc_head_t room_margin2;
+  logic [RateQW-1:0] rate1;
+  logic [PairW-1:0] rate_pair;
+  logic [IncW-1:0] room_inc1;
+  logic [IncPairW-1:0] room_inc_pair;
+
+  rc_result_t [RingDepth-1:0] result_q;
+  rc_result_t prior_result;
+  logic q1_valid_q;
+  logic [SmaxW-1:0] smax_last_q;
+  logic [SmaxW-1:0] smax_prev_q;
+  logic [SmaxW-1:0] smax_before_last;
+  rc_head_t head_rate_c;
+  rc_head_t head_room_c;
+  rc_head_t head_rate_2;
+  rc_head_t head_room_2;
+  rc_head_t head_2;
+  rc_head_t head_rate_1;
+  rc_head_t head_room_1;
+  logic [NumQp-1:0] fit_now;
+  logic [IdxW-1:0] table_index;
+  logic [QpTableEntries-1:0][QpW-1:0] table_now;
+  logic [QpW-1:0] qp_start_now;
+
+  // Each reader takes only its own fields of a set.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [        GroupW-1:0]          cur_group;  // observed by the checker
-  logic        [        GroupW-1:0]          lag_group;  // the lagged sequence serves its sum only
-  logic        [        RateQW-1:0]          lag_rate;
+  rc_set_t req_set;
+  rc_set_t slice_set;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [        RateQW-1:0]          cur_rate;
-  logic        [    SliceBitsW-1:0]          cur_sum;
-  logic                                      lag_on_q;
-  logic                                      lag_on_now;
-  logic        [        DelayW-1:0]          lag_left_q;
-  logic        [        DelayW-1:0]          lag_left_now;
-  logic                                      lag_due;
-  logic                                      lag_restart;
-  logic                                      lag_advance;
-  logic        [    SliceBitsW-1:0]          lag_sum;
-
-  logic        [    PicHeightW-1:0]          lines_after_q;
-  logic        [    PicHeightW-1:0]          lines_after_now;
-  logic                                      next_last_row_q;
-  logic                                      last_row_now;
-
-  units_e                                    req_units;
-  smax_row_t                                 req_smax;
-  logic        [         SmaxW-1:0]          req_qpmax_size;
-  logic                                      req_line_step;
-  logic        [          IncW-1:0]          req_room_inc;
-  logic        [        RateQW-1:0]          req_rate;
-  rc_bits_t                                  req_rate_sum;
-  rc_bits_t                                  req_removal;
-  rc_bits_t                                  room_q;
-  rc_bits_t                                  room_start_now;
-  rc_bits_t                                  room_prev;
-  rc_bits_t                                  room_now;
-  rc_bits_t                                  cap_diff;
-  rc_bits_t                                  cap_now;
-  rc_head_t                                  room_start_sat;
-  rc_head_t                                  rate_margin_now;
-  rc_head_t                                  room_margin_now;
-
-  rc_head_t                                  rate_margin1_q;
-  rc_head_t                                  rate_margin2_q;
-  rc_head_t                                  room_margin1_q;
-  rc_head_t                                  room_margin2_q;
-  rc_head_t                                  room_start_sat_q;
-  logic        [        RateQW-1:0]          rate1_q;
-  logic        [         PairW-1:0]          rate_pair_q;
-  logic        [          IncW-1:0]          room_inc1_q;
-  logic        [      IncPairW-1:0]          room_inc_pair_q;
-  rc_head_t                                  rate_margin1;
-  rc_head_t                                  rate_margin2;
-  rc_head_t                                  room_margin1;
-  rc_head_t                                  room_margin2;
-  logic        [        RateQW-1:0]          rate1;
-  logic        [         PairW-1:0]          rate_pair;
-  logic        [          IncW-1:0]          room_inc1;
-  logic        [      IncPairW-1:0]          room_inc_pair;
-
-  rc_result_t  [     RingDepth-1:0]          result_q;
-  rc_result_t                                prior_result;
-  logic                                      q1_valid_q;
-  logic        [         SmaxW-1:0]          smax_last_q;
-  logic        [         SmaxW-1:0]          smax_prev_q;
-  logic        [         SmaxW-1:0]          smax_before_last;
-  rc_head_t                                  head_rate_c;
-  rc_head_t                                  head_room_c;
-  rc_head_t                                  head_rate_2;
-  rc_head_t                                  head_room_2;
-  rc_head_t                                  head_2;
-  rc_head_t                                  head_rate_1;
-  rc_head_t                                  head_room_1;
-  logic        [         NumQp-1:0]          fit_now;
-  logic        [          IdxW-1:0]          table_index;
-  logic        [QpTableEntries-1:0][QpW-1:0] table_now;
-  logic        [           QpW-1:0]          qp_start_now;
 
   assign req_accept = pred_rc_qp_req_valid;
   assign req_first = pred_rc_qp_req_tag.slice_first;
-  assign req_cfg = cfg_sets[pred_rc_qp_req_tag.set_id];
+  assign req_set = set_q[pred_rc_qp_req_tag.set_id];
+  assign slice_set = set_q[slice_set_q];
   assign req_derived = derived_q[pred_rc_qp_req_tag.set_id];
 
   // Group index in the slice
@@ -429,59 +488,69 @@ module udc_rc
   assign req_result_ptr = req_ptr_q + RingW'(1);
 
   // Rate sequences
-  // The current sequence restarts on the first group of a slice and catches up one group
-  // in the next cycle, so it shows group n at request n from the second request on.
-  assign gen_set = (req_accept && req_first) ? pred_rc_qp_req_tag.set_id : slice_set_q;
-  assign gen_cfg = cfg_sets[gen_set];
+  // Each set has its own current sequence, so a slice restarts one without a set select in
+  // front of its first step. The sequence then catches up one group in the next cycle and
+  // shows group n at request n from the second request on.
   assign cur_restart = req_accept && req_first;
   assign cur_advance = (req_accept && !req_first) || catchup_q;
 
+  for (genvar set = 0; set < 2; set++) begin : g_cur
+    assign cur_restart_set[set] = cur_restart && (pred_rc_qp_req_tag.set_id == 1'(set));
+    assign cur_advance_set[set] = cur_advance && (slice_set_q == 1'(set));
+
+    udc_rate_seq u_rate_cur (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .restart (cur_restart_set[set]),
+        .advance (cur_advance_set[set]),
+        .rate_q  (set_q[set].rate_q),
+        .rate_r  (set_q[set].rate_r),
+        .groups  (set_q[set].groups),
+        .group   (cur_group_set[set]),
+        .rate    (cur_rate_set[set]),
+        .rate_sum(cur_sum_set[set])
+    );
+  end
+
+  assign cur_group = cur_group_set[slice_set_q];
+  assign cur_rate = cur_rate_set[slice_set_q];
+  assign cur_sum = cur_sum_set[slice_set_q];
+
+  // The lagged sequence restarts at group K - 1 of the slice. Validation keeps K at 3 or more,
+  // so that group is never the slice's first and the slice register already holds its set.
   assign lag_on_now = !req_first && lag_on_q;
-  assign lag_left_now = req_first ? (req_cfg.removal_delay - DelayW'(1)) : lag_left_q;
-  assign lag_due = req_first ? (req_cfg.removal_delay == DelayW'(1)) : (lag_left_q == '0);
+  assign lag_left_now = req_first ? (req_set.removal_delay - DelayW'(1)) : lag_left_q;
+  assign lag_due = req_first ? (req_set.removal_delay == DelayW'(1)) : (lag_left_q == '0);
   assign lag_restart = req_accept && !lag_on_now && lag_due;
   assign lag_advance = req_accept && lag_on_now;
-
-  udc_rate_seq u_rate_cur (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .restart (cur_restart),
-      .advance (cur_advance),
-      .rate_q  (gen_cfg.rate_q),
-      .rate_r  (gen_cfg.rate_r),
-      .groups  (gen_cfg.groups),
-      .group   (cur_group),
-      .rate    (cur_rate),
-      .rate_sum(cur_sum)
-  );
 
   udc_rate_seq u_rate_lag (
       .clk     (clk),
       .rst_n   (rst_n),
       .restart (lag_restart),
       .advance (lag_advance),
-      .rate_q  (gen_cfg.rate_q),
-      .rate_r  (gen_cfg.rate_r),
-      .groups  (gen_cfg.groups),
+      .rate_q  (slice_set.rate_q),
+      .rate_r  (slice_set.rate_r),
+      .groups  (slice_set.groups),
       .group   (lag_group),
       .rate    (lag_rate),
       .rate_sum(lag_sum)
   );
 
   // Last slice row of the frame
-  assign lines_after_now = (pred_rc_qp_req_tag.frame_first ? req_cfg.pic_height : lines_after_q) -
-      PicHeightW'(req_cfg.slice_height);
-  assign last_row_now = pred_rc_qp_req_tag.frame_first ? req_derived.single_row : next_last_row_q;
+  assign lines_after_now = (pred_rc_qp_req_tag.frame_first ? req_set.pic_height : lines_after_q) -
+      PicHeightW'(req_set.slice_height);
+  assign last_row_now = pred_rc_qp_req_tag.frame_first ? req_set.single_row : next_last_row_q;
 
   // Rate, cap and margins of group n
-  assign req_units = units_of(req_cfg.chroma, pred_rc_qp_req_tag);
-  assign req_smax = smax_lookup(req_cfg.bpc, req_units);
+  assign req_units = units_of(req_set.chroma, pred_rc_qp_req_tag);
+  assign req_smax = smax_lookup(req_set.bpc, req_units);
   assign req_qpmax_size = smax_at_qpmax(req_units);
-  assign req_line_step = req_derived.multi_col && pred_rc_qp_req_tag.line_first;
+  assign req_line_step = req_set.multi_col && pred_rc_qp_req_tag.line_first;
   assign req_room_inc = req_line_step ? req_derived.line_step[pred_rc_qp_req_tag.chroma_lines] :
       IncW'(req_qpmax_size);
-  assign req_rate = req_first ? req_cfg.rate_q : cur_rate;
-  assign req_rate_sum = req_first ? rc_bits_t'(req_cfg.rate_q) : rc_bits_t'(cur_sum);
+  assign req_rate = req_first ? req_set.rate_q : cur_rate;
+  assign req_rate_sum = req_first ? rc_bits_t'(req_set.rate_q) : rc_bits_t'(cur_sum);
   assign req_removal = lag_on_now ? rc_bits_t'(lag_sum) : '0;
 
   assign room_start_now = last_row_now ? req_derived.room_start_last : req_derived.room_start;
@@ -507,7 +576,7 @@ module udc_rc
   // State after group n - 3
   always_comb begin
     if (index_below_three) begin
-      prior_result.flags      = req_derived.start_flags;
+      prior_result.flags      = req_set.start_flags;
       prior_result.rate_slack = '0;
       prior_result.room_slack = req_first ? room_start_sat : room_start_sat_q;
     end else begin
@@ -529,7 +598,7 @@ module udc_rc
 
   always_comb begin
     for (int qp = 0; qp < NumQp; qp++) begin
-      fit_now[qp] = (QpW'(qp) <= req_cfg.qp_max) &&
+      fit_now[qp] = (QpW'(qp) <= req_set.qp_max) &&
           (rc_head_t'(req_smax[qp]) <= head_rate_1) && (rc_head_t'(req_smax[qp]) <= head_room_1);
     end
   end
@@ -540,9 +609,9 @@ module udc_rc
   always_comb begin
     for (int i = 0; i < QpTableEntries; i++) begin
       table_now[i] = pred_rc_qp_req_tag.first_line ? req_derived.table_first[i] :
-          req_derived.table_norm[i];
-      if (pred_rc_qp_req_flat && (table_now[i] > req_cfg.flat_qp)) begin
-        table_now[i] = req_cfg.flat_qp;
+          req_set.table_norm[i];
+      if (pred_rc_qp_req_flat && (table_now[i] > req_set.flat_qp)) begin
+        table_now[i] = req_set.flat_qp;
       end
     end
   end
@@ -587,7 +656,7 @@ module udc_rc
       if (req_first) begin
         slice_set_q      <= pred_rc_qp_req_tag.set_id;
         lines_after_q    <= lines_after_now;
-        next_last_row_q  <= (lines_after_now == PicHeightW'(req_cfg.slice_height));
+        next_last_row_q  <= (lines_after_now == PicHeightW'(req_set.slice_height));
         room_start_sat_q <= room_start_sat;
       end
     end
@@ -651,7 +720,7 @@ module udc_rc
       q1_smax_q        <= req_smax;
       q1_fit_q         <= fit_now;
       q1_qp_start_q    <= qp_start_now;
-      q1_qp_max_q      <= req_cfg.qp_max;
+      q1_qp_max_q      <= req_set.qp_max;
       q1_qpmax_size_q  <= req_qpmax_size;
       q1_head_rate_c_q <= head_rate_c;
       q1_head_room_c_q <= head_room_c;
@@ -749,7 +818,7 @@ module udc_rc
   // Every term is taken against C(n - 1) from registers first, so the size arrives at one add.
   logic                           size_first;
   /* verilator lint_off UNUSEDSIGNAL */
-  udc_cfg_t                       size_cfg;
+  rc_set_t                        size_set;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [NumThresholds-1:0] size_zero_flags;
   logic       [        RingW-1:0] size_ptr_q;
@@ -771,8 +840,8 @@ module udc_rc
   rc_result_t                     result_now;
 
   assign size_first = pred_rc_size_tag.slice_first;
-  assign size_cfg = cfg_sets[pred_rc_size_tag.set_id];
-  assign size_zero_flags = derived_q[pred_rc_size_tag.set_id].start_flags;
+  assign size_set = set_q[pred_rc_size_tag.set_id];
+  assign size_zero_flags = size_set.start_flags;
   assign size_record = record_q[size_ptr_q];
 
   assign c_prev = size_first ? '0 : c_q;
@@ -794,7 +863,7 @@ module udc_rc
   // the zero thresholds pass, and its unstuffed fill is negative and passes none.
   always_comb begin
     for (int i = 0; i < NumThresholds; i++) begin
-      result_now.flags[i] = size_zero_flags[i] || (fill_now >= rc_bits_t'(size_cfg.thresh[i]));
+      result_now.flags[i] = size_zero_flags[i] || (fill_now >= rc_bits_t'(size_set.thresh[i]));
     end
     if (stuff_take) begin
       result_now.rate_slack = size_record.rate_margin;

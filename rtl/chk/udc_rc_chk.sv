@@ -26,6 +26,9 @@ module udc_rc_chk
   localparam int unsigned TagDepth = 8;
   localparam int unsigned TagPtrW = $clog2(TagDepth);
   localparam int unsigned StableW = 2;
+  // A set appears in the cycle after its write, and stable_q reads 0 in the cycle after that.
+  localparam int unsigned SettleCount = CfgSettleCycles - 2;
+  localparam int unsigned MinRemovalDelay = 2;  // the lag sequence restarts on the slice set
   localparam int unsigned MaxOpen = 2;  // groups n - 2 and n - 1 at the request of group n
   localparam int unsigned RingDepth = 4;
   localparam int unsigned ByteShift = 3;
@@ -168,8 +171,16 @@ module udc_rc_chk
 
   request_set_settled_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      pred_rc_qp_req_valid |-> stable_q[pred_rc_qp_req_tag.set_id] == '1)
-  else $error("set written less than three cycles before a request");
+      pred_rc_qp_req_valid |-> cfg_sets[pred_rc_qp_req_tag.set_id] ==
+      cfg_prev_q[pred_rc_qp_req_tag.set_id] &&
+      stable_q[pred_rc_qp_req_tag.set_id] >= StableW'(SettleCount))
+  else $error("set written less than %0d cycles before a request", CfgSettleCycles);
+
+  removal_delay_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pred_rc_qp_req_valid && pred_rc_qp_req_tag.slice_first |->
+      cfg_sets[pred_rc_qp_req_tag.set_id].removal_delay >= DelayW'(MinRemovalDelay))
+  else $error("removal delay K below %0d", MinRemovalDelay);
 
   // The rule holds across slice boundaries too, which bounds the groups in flight to three.
   size_before_request_a :
