@@ -36,7 +36,7 @@ module udc_rbuf
   logic [RecPtrW-1:0] rec_fetch;
   logic               write_set_id;
   logic               fetch_set_id;
-  logic [ ChunkW-1:0] due_inc;
+  logic [   ChunkW:0] due_inc;
 
   udc_rbuf_sched #(
       .RecDepth(RecDepth)

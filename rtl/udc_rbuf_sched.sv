@@ -16,7 +16,7 @@ module udc_rbuf_sched
     output logic                        fetch_set_id,
     output logic          [RecPtrW-1:0] rec_tail,
     output logic          [RecPtrW-1:0] rec_due,
-    output logic          [ ChunkW-1:0] due_inc
+    output logic          [   ChunkW:0] due_inc
 );
 
   localparam int SlotCountW = 16;  // wraps far beyond any slice's drain
@@ -24,6 +24,42 @@ module udc_rbuf_sched
   localparam int IdleSlotCycles = 3;
   localparam int IdleCountW = 2;
   localparam int FillW = SliceBitsW - 3;
+
+  // SET FIELDS
+  // The fields the schedule reads are copied per set, which takes the
+  // configuration registers off every path here. The copy is a cycle late,
+  // well inside the settle time before a core reads a newly written set.
+  localparam int SetCopyCycles = 1;
+
+  if (SetCopyCycles > CfgSettleCycles) begin : gen_settle_check
+    $error("the set copy is not current when a core first reads the set");
+  end
+
+  typedef struct packed {
+    logic [GroupW-1:0]      groups;
+    logic [ChunkW-1:0]      chunk_size;
+    logic [RateQW-1:0]      rate_q;
+    logic [GroupW-1:0]      rate_r;
+    logic [SliceGroupW-1:0] slice_groups;
+    logic [DelayW-1:0]      drain_delay;
+  } sched_set_t;
+
+  sched_set_t set_q[2];
+
+  for (genvar set = 0; set < 2; set++) begin : gen_set
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        set_q[set] <= '0;
+      end else begin
+        set_q[set].groups       <= cfg_sets[set].groups;
+        set_q[set].chunk_size   <= cfg_sets[set].chunk_size;
+        set_q[set].rate_q       <= cfg_sets[set].rate_q;
+        set_q[set].rate_r       <= cfg_sets[set].rate_r;
+        set_q[set].slice_groups <= cfg_sets[set].slice_groups;
+        set_q[set].drain_delay  <= cfg_sets[set].drain_delay;
+      end
+    end
+  end
 
   // SLOT DELAY
   typedef struct packed {
@@ -187,6 +223,7 @@ module udc_rbuf_sched
   logic [SliceGroupW-1:0] target;
   logic [SliceGroupW-1:0] next_target;
   logic [SliceGroupW-1:0] target_q;
+  logic [SliceGroupW-1:0] next_target_q;
 
   assign head_index = due_q[RecIndexW-1:0];
   assign next_index = head_index + RecIndexW'(1);
@@ -195,10 +232,10 @@ module udc_rbuf_sched
   assign head_set = rec_set_q[head_index];
   assign next_set = rec_set_q[next_index];
   assign head_finished = rec_finished_q[head_index];
-  assign head_groups = cfg_sets[head_set].slice_groups;
-  assign head_drain_delay = cfg_sets[head_set].drain_delay;
-  assign head_line_groups = cfg_sets[head_set].groups;
-  assign head_line_bits = SliceBitsW'({cfg_sets[head_set].chunk_size, 3'b000});
+  assign head_groups = set_q[head_set].slice_groups;
+  assign head_drain_delay = set_q[head_set].drain_delay;
+  assign head_line_groups = set_q[head_set].groups;
+  assign head_line_bits = SliceBitsW'({set_q[head_set].chunk_size, 3'b000});
   assign owing = head_exists && head_finished;
 
   assign target = !head_exists ? '0 : due_target(
@@ -211,8 +248,8 @@ module udc_rbuf_sched
   assign next_target = !next_exists ? '0 : due_target(
       rec_finished_q[next_index],
       slot_count_q - rec_last_slot_q[next_index],
-      cfg_sets[next_set].slice_groups,
-      cfg_sets[next_set].drain_delay,
+      set_q[next_set].slice_groups,
+      set_q[next_set].drain_delay,
       tail_groups_q
   );
 
@@ -247,14 +284,25 @@ module udc_rbuf_sched
   logic [      FillW-1:0]                 line_base_q;  // bytes before the current line
   logic [      FillW-1:0]                 next_base;
   logic [ SliceBitsW-1:0]                 due_bits_q;
-  logic [     ChunkW-1:0]                 due_inc_q;
-  logic [     ChunkW-1:0]                 due_inc_next;
+  logic [       ChunkW:0]                 due_inc_q;
+  logic [       ChunkW:0]                 due_inc_next;
+  logic [     ChunkW-1:0]                 head_inc;
+  logic [     ChunkW-1:0]                 lead_inc;
+  logic [ SliceBitsW-1:0]                 lead_bits;
   logic [     RateQW+2:0]                 byte_carry;
   logic                                   head_init;
   logic                                   step_ok;
   logic                                   step_line;
   logic                                   step_one;
   logic                                   head_pop;
+  logic                                   lead_ok;
+  logic                                   lead_line;
+  logic                                   lead_one;
+  logic [     GroupW-1:0]                 lead_line_groups;
+  logic [     ChunkW-1:0]                 lead_chunk;
+  logic [     RateQW-1:0]                 lead_rate;
+  logic [SliceGroupW-1:0]                 lead_terms;
+  logic [SliceGroupW-1:0]                 lead_line_end;
   logic                                   due_en;
 
   assign seq_group  = seq_groups[seq_sel_q];
@@ -265,15 +313,30 @@ module udc_rbuf_sched
   assign step_line  = step_ok && (target_q >= line_end_q);
   assign step_one   = step_ok && !step_line;
   assign head_pop   = step_line && last_line_q;
-  assign next_base  = line_base_q + FillW'(cfg_sets[head_set].chunk_size);
+  assign next_base  = line_base_q + FillW'(set_q[head_set].chunk_size);
   assign byte_carry = (RateQW + 3)'(due_bits_q[2:0]) + (RateQW + 3)'(seq_rate);
+
+  // LEAD STEP
+  // The slice after the oldest one takes its first step in the cycle the
+  // oldest one ends, from the spare sequencer and a target one cycle old, so
+  // bytes that are already due follow the last ones of the oldest slice
+  // without a gap. Slices have at least 8 lines, so this step never ends a
+  // slice.
+  assign lead_line_groups = set_q[next_set].groups;
+  assign lead_chunk = set_q[next_set].chunk_size;
+  assign lead_rate = seq_rates[!seq_sel_q];
+  assign lead_ok = head_pop && spare_ready_q && (next_target_q != '0);
+  assign lead_line = lead_ok && (next_target_q >= SliceGroupW'(lead_line_groups));
+  assign lead_one = lead_ok && !lead_line;
+  assign lead_terms = lead_line ? SliceGroupW'(lead_line_groups) : SliceGroupW'(lead_one);
+  assign lead_line_end = SliceGroupW'(lead_line_groups) << lead_line;
 
   assign active_restart = head_init || step_line;
   assign spare_restart  = next_exists && !spare_ready_q;
 
   for (genvar seq = 0; seq < Seqs; seq++) begin : gen_seq
     assign seq_restart[seq] = (seq_sel_q == 1'(seq)) ? active_restart : spare_restart;
-    assign seq_advance[seq] = (seq_sel_q == 1'(seq)) && step_one;
+    assign seq_advance[seq] = (seq_sel_q == 1'(seq)) ? step_one : lead_one;
     assign seq_cfg_set[seq] = (seq_sel_q == 1'(seq)) ? head_set : next_set;
 
     udc_rate_seq u_rate_seq (
@@ -281,9 +344,9 @@ module udc_rbuf_sched
         .rst_n   (rst_n),
         .restart (seq_restart[seq]),
         .advance (seq_advance[seq]),
-        .rate_q  (cfg_sets[seq_cfg_set[seq]].rate_q),
-        .rate_r  (cfg_sets[seq_cfg_set[seq]].rate_r),
-        .groups  (cfg_sets[seq_cfg_set[seq]].groups),
+        .rate_q  (set_q[seq_cfg_set[seq]].rate_q),
+        .rate_r  (set_q[seq_cfg_set[seq]].rate_r),
+        .groups  (set_q[seq_cfg_set[seq]].groups),
         .group   (seq_groups[seq]),
         .rate    (seq_rates[seq]),
         .rate_sum(seq_sums[seq])
@@ -293,13 +356,28 @@ module udc_rbuf_sched
   // bytes newly due: a group adds its rate, a line step fills up to the next line start
   always_comb begin
     if (step_line) begin
-      due_inc_next = ChunkW'(next_base - FillW'(due_bits_q >> 3));
+      head_inc = ChunkW'(next_base - FillW'(due_bits_q >> 3));
     end else if (step_one) begin
-      due_inc_next = ChunkW'(byte_carry >> 3);
+      head_inc = ChunkW'(byte_carry >> 3);
     end else begin
-      due_inc_next = '0;
+      head_inc = '0;
     end
   end
+
+  always_comb begin
+    if (lead_line) begin
+      lead_inc  = lead_chunk;
+      lead_bits = SliceBitsW'({lead_chunk, 3'b000});
+    end else if (lead_one) begin
+      lead_inc  = ChunkW'(lead_rate >> 3);
+      lead_bits = SliceBitsW'(lead_rate);
+    end else begin
+      lead_inc  = '0;
+      lead_bits = '0;
+    end
+  end
+
+  assign due_inc_next = (ChunkW + 1)'(head_inc) + (ChunkW + 1)'(lead_inc);
 
   assign due_en = head_exists || (due_inc_q != '0);
 
@@ -310,6 +388,7 @@ module udc_rbuf_sched
       active_ready_q <= 1'b0;
       spare_ready_q  <= 1'b0;
       target_q       <= '0;
+      next_target_q  <= '0;
       done_terms_q   <= '0;
       line_end_q     <= '0;
       last_line_q    <= 1'b0;
@@ -324,15 +403,17 @@ module udc_rbuf_sched
         active_ready_q <= spare_ready_q || spare_restart;
         spare_ready_q <= 1'b0;
         target_q <= next_target;
-        done_terms_q <= '0;
-        line_end_q <= SliceGroupW'(cfg_sets[next_set].groups);
-        last_line_q <= SliceGroupW'(cfg_sets[next_set].groups) == cfg_sets[next_set].slice_groups;
-        line_base_q <= '0;
-        due_bits_q <= '0;
+        next_target_q <= '0;
+        done_terms_q <= lead_terms;
+        line_end_q <= lead_line_end;
+        last_line_q <= lead_line_end == set_q[next_set].slice_groups;
+        line_base_q <= lead_line ? FillW'(lead_chunk) : '0;
+        due_bits_q <= lead_bits;
       end else begin
         active_ready_q <= head_exists;
         spare_ready_q  <= next_exists;
         target_q       <= target;
+        next_target_q  <= next_target;
         if (head_init) begin
           line_end_q  <= SliceGroupW'(head_line_groups);
           last_line_q <= SliceGroupW'(head_line_groups) == head_groups;

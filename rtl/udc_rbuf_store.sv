@@ -58,6 +58,20 @@ module udc_rbuf_store
   logic [FillW-1:0] rec_fill_q[RecDepth];  // zero bytes up to the slice size
   logic [RecDepth-1:0] rec_done_q;  // every word of the slice is written
 
+  // SET FIELDS
+  // The slice size is copied per set, as the schedule does with its fields.
+  logic [FillW-1:0] slice_bytes_q[2];
+
+  for (genvar set = 0; set < 2; set++) begin : gen_set
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slice_bytes_q[set] <= '0;
+      end else begin
+        slice_bytes_q[set] <= FillW'(cfg_sets[set].slice_bits >> 3);
+      end
+    end
+  end
+
   // ROW ASSEMBLY
   // Each cycle writes the open row with the words it already holds, so a
   // word can be read back in the next cycle. Words that spill into the next
@@ -126,7 +140,7 @@ module udc_rbuf_store
   end
 
   assign slice_words_total = slice_words_q + SliceWordW'(smux_rbuf_count);
-  assign slice_bytes = FillW'(cfg_sets[write_set_id].slice_bits >> 3);
+  assign slice_bytes = slice_bytes_q[write_set_id];
   assign slice_fill = slice_bytes - FillW'({slice_words_total, 1'b0});
   assign write_end = {wr_word_q + WordPtrW'(smux_rbuf_count), 1'b0};
   assign slice_rest = slice_bytes - FillW'({slice_words_q, 1'b0});

@@ -109,6 +109,15 @@ std::vector<Scenario> scenarios() {
                   10,
                   0,
                   100});
+  // Slices of odd byte counts end inside a fetch, and a stalled link then takes a beat a cycle.
+  list.push_back({"mux_odd_ends",
+                  {{0, make_config(20, 8, 130, false, 9, 6), Source::Random, Content::Natural},
+                   {1, make_config(20, 8, 130, false, 9, 6), Source::Max, Content::Natural},
+                   {0, make_config(20, 8, 130, false, 9, 6), Source::Min, Content::Natural}},
+                  Link::Stalls,
+                  5,
+                  50,
+                  0});
   return list;
 }
 
@@ -166,6 +175,7 @@ class MuxTest {
   void take_bytes(uint64_t cycle);
   void count_slot(uint64_t cycle, int group_slice);
   void check_offer(uint64_t cycle);
+  void check_stop(uint64_t cycle);
 
   const Scenario& sc_;
   Args args_;
@@ -190,6 +200,7 @@ class MuxTest {
   size_t slice_of_word_ = 0;
   long zero_words_ = 0;
   long stop_cycles_ = 0;
+  bool stop_prev_ = false;
   long stall_cycles_ = 0;
   int stall_left_ = 0;
 
@@ -235,7 +246,7 @@ void MuxTest::check_offer(uint64_t cycle) {
   }
   const int offered = top_->rbuf_pkt_count;
   verdict_.count_check();
-  if (offered > due || (sc_.link == Link::Ready && offered != due && offered != due_head)) {
+  if (offered > due || offered != due) {
     size_t head = 0;
     while (static_cast<long>(byte_pos_) >= byte_slice_end_[head]) ++head;
     const long base = head == 0 ? 0 : byte_slice_end_[head - 1];
@@ -253,6 +264,30 @@ void MuxTest::check_offer(uint64_t cycle) {
       }
     }
   }
+}
+
+// The rate buffer absorbs a link that falls behind by up to the lag budget, so the
+// input may stop only once the due bytes not yet taken exceed it. Across a set change
+// the smaller budget of the head slice's and the newest slice's frames applies.
+void MuxTest::check_stop(uint64_t cycle) {
+  long backlog = 0;
+  size_t slice = 0;
+  for (size_t pos = byte_pos_; pos < byte_stream_.size(); ++pos) {
+    while (static_cast<long>(pos) >= byte_slice_end_[slice]) ++slice;
+    const long base = slice == 0 ? 0 : byte_slice_end_[slice - 1];
+    const long index = slices_[slice].due_slot[pos - base];
+    if (slice >= slot_cycles_.size() || index >= static_cast<long>(slot_cycles_[slice].size())) break;
+    if (cycle < slot_cycles_[slice][index] + kOfferDelay) break;
+    ++backlog;
+  }
+  size_t head = 0;
+  while (static_cast<long>(byte_pos_) >= byte_slice_end_[head]) ++head;
+  const size_t newest = slot_cycles_.empty() ? head : slot_cycles_.size() - 1;
+  const int lag = std::min(frames_[slices_[head].frame].drv.lag, frames_[slices_[newest].frame].drv.lag);
+  verdict_.count_check();
+  if (8 * backlog <= lag)
+    verdict_.error(cycle, "rbuf_ife_stop raised with " + std::to_string(8 * backlog) +
+                              " due bits not taken, within the lag budget of " + std::to_string(lag));
 }
 
 void MuxTest::finish_slice(SliceData& s, const Frame& frame, const udc::SlicePlan& plan) {
@@ -582,6 +617,8 @@ int MuxTest::run() {
     clock_.settle();
     const bool stop = top_->rbuf_ife_stop;
     if (stop) ++stop_cycles_;
+    if (stop && !stop_prev_) check_stop(cycle);
+    stop_prev_ = stop;
 
     // GROUP SLOTS
     bool issue = next < total && !stop && static_cast<long>(cycle) >= earliest &&
