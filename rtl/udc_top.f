@@ -14,6 +14,7 @@ rtl/udc_lbuf.sv
 rtl/udc_pred_front.sv
 rtl/udc_pred_loop.sv
 rtl/udc_pred.sv
+rtl/udc_ich.sv
 rtl/udc_rc.sv
 rtl/udc_ec_packer.sv
 rtl/udc_ec.sv

@@ -1,0 +1,345 @@
+// Bound checker of udc_ich: timing, pending queue, history shape and the candidate rule.
+module udc_ich_chk
+  import udc_pkg::*;
+#(
+    localparam int unsigned PendingDepth  = HistoryLag - 1,
+    localparam int unsigned PendingCountW = $clog2(PendingDepth + 1)
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input udc_cfg_sets_t                      cfg_sets,
+    input logic                               ife_ich_group_valid,
+    input udc_sgroup_t                        ife_ich_group,
+    input logic                               lbuf_ich_above_valid,
+    input udc_pixel_t    [   AboveWindow-1:0] lbuf_ich_above,
+    input logic                               rc_ich_qp_valid,
+    input logic          [           QpW-1:0] rc_ich_qp,
+    input logic                               pred_ich_rec_valid,
+    input udc_gtag_t                          pred_ich_rec_tag,
+    input udc_pixel_t    [      GroupPix-1:0] pred_ich_rec_pix,
+    input logic                               ich_pred_cand_valid,
+    input udc_ich_cand_t                      ich_pred_cand,
+    input logic                               valid_q2,
+    input logic                               first_line_q2,
+    input udc_pixel_t    [HistoryEntries-1:0] cand_colour_d3,
+    input logic          [HistoryEntries-1:0] cand_valid_d3,
+    input udc_pixel_t    [HistoryEntries-1:0] history_colour_q,
+    input logic          [HistoryEntries-1:0] history_valid_q,
+    input logic          [ PendingCountW-1:0] pending_count_q,
+    input logic                               push,
+    input logic                               flush,
+    input logic                               apply_d3
+);
+
+  localparam int unsigned QpArrival = 1 + RcQpLatency;  // the request leaves one cycle after the group
+  localparam int unsigned LookupStage = LbufLatency;  // the lookup waits for the window
+  localparam int unsigned LoopCycles = 3;
+  localparam int unsigned ExitLatency = PredEntryLatency + LoopCycles;
+  localparam int unsigned RingDepth = 8;
+  localparam int unsigned RingW = $clog2(RingDepth);
+
+  typedef struct packed {
+    logic [HistoryEntries-1:0] valid;
+    udc_pixel_t [HistoryEntries-1:0] colour;
+  } history_t;
+
+  // Sequential move-to-front of one colour, as the specification states it.
+  function automatic history_t history_insert(input history_t old, input udc_pixel_t colour);
+    history_t next;
+    int       hit;
+    hit = HistoryEntries - 1;
+    for (int e = HistoryEntries - 1; e >= 0; e--) begin
+      if (old.valid[e] && old.colour[e] == colour) begin
+        hit = e;
+      end
+    end
+    next = old;
+    for (int e = 1; e < HistoryEntries; e++) begin
+      if (e <= hit) begin
+        next.valid[e]  = old.valid[e-1];
+        next.colour[e] = old.colour[e-1];
+      end
+    end
+    next.valid[0]  = 1'b1;
+    next.colour[0] = colour;
+    return next;
+  endfunction
+
+  function automatic logic [SampleW:0] distance(input udc_sample_t a, input udc_sample_t b);
+    return (a > b) ? (SampleW + 1)'(a - b) : (SampleW + 1)'(b - a);
+  endfunction
+
+  // RESET SEEN
+  // Flops start random, so no property is evaluated before the first reset. The initial
+  // value serves simulation only, and nothing in the design relies on it.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  // TIMING
+  cand_latency_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ife_ich_group_valid |-> ##PredEntryLatency ich_pred_cand_valid)
+  else $error("history candidate not at loop entry");
+
+  cand_only_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ich_pred_cand_valid |-> $past(
+      ife_ich_group_valid, PredEntryLatency
+  ))
+  else $error("history candidate without a group");
+
+  window_latency_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ife_ich_group_valid |-> ##LbufLatency lbuf_ich_above_valid)
+  else $error("line-above window not at the lookup");
+
+  qp_latency_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ife_ich_group_valid |-> ##QpArrival rc_ich_qp_valid)
+  else $error("QP not at the select stage");
+
+  rec_latency_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pred_ich_rec_valid |-> $past(
+      ife_ich_group_valid, ExitLatency
+  ))
+  else $error("reconstruction not at the loop exit of a group");
+
+  // PENDING QUEUE
+  pending_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    push && !flush && !apply_d3 |-> pending_count_q < PendingCountW'(PendingDepth))
+  else $error("reconstruction pushed into a full pending queue");
+
+  pending_underflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    apply_d3 |-> pending_count_q != '0)
+  else $error("history update applied with no reconstruction pending");
+
+  flush_apply_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !(flush && apply_d3))
+  else $error("slice change of the update stream while an update is applied");
+
+  // HISTORY SHAPE
+  // Valid entries form a prefix and never repeat a colour.
+  logic history_prefix;
+  logic history_distinct;
+
+  always_comb begin
+    history_prefix   = 1'b1;
+    history_distinct = 1'b1;
+    for (int e = 1; e < HistoryEntries; e++) begin
+      if (history_valid_q[e] && !history_valid_q[e-1]) begin
+        history_prefix = 1'b0;
+      end
+      for (int f = 0; f < e; f++) begin
+        if (history_valid_q[e] && history_colour_q[e] == history_colour_q[f]) begin
+          history_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
+  history_prefix_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) history_prefix)
+  else $error("history has an invalid entry ahead of a valid one");
+
+  history_distinct_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) history_distinct)
+  else $error("history holds one colour twice");
+
+  // REFERENCE HISTORY
+  // Every reconstruction updates a reference history at once, and the history after
+  // update u of the slice is kept in a ring. Group n of the slice expects entry n - 4.
+  history_t                   update_now;
+  history_t                   update_q;
+  history_t [  RingDepth-1:0] ring_q;
+  logic     [SliceGroupW-1:0] update_count_q;
+  logic     [SliceGroupW-1:0] update_index;
+  logic     [SliceGroupW-1:0] issue_count_q;
+  logic     [SliceGroupW-1:0] issue_index;
+  history_t                   expect_d1;
+
+  always_comb begin
+    update_now = pred_ich_rec_tag.slice_first ? '0 : update_q;
+    for (int j = 0; j < GroupPix; j++) begin
+      if (j <= int'(pred_ich_rec_tag.last_pix)) begin
+        update_now = history_insert(update_now, pred_ich_rec_pix[j]);
+      end
+    end
+  end
+
+  assign update_index = pred_ich_rec_tag.slice_first ? '0 : update_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_count_q <= '0;
+    end else if (pred_ich_rec_valid) begin
+      update_count_q <= update_index + SliceGroupW'(1);
+    end
+  end
+
+  // A ring entry is read only after the update that writes it.
+  always_ff @(posedge clk) begin
+    if (pred_ich_rec_valid) begin
+      update_q                     <= update_now;
+      ring_q[RingW'(update_index)] <= update_now;
+    end
+  end
+
+  assign issue_index = ife_ich_group.tag.slice_first ? '0 : issue_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_count_q <= '0;
+    end else if (ife_ich_group_valid) begin
+      issue_count_q <= issue_index + SliceGroupW'(1);
+    end
+  end
+
+  always_comb begin
+    expect_d1 = '0;
+    if (issue_index >= SliceGroupW'(HistoryLag)) begin
+      expect_d1 = ring_q[RingW'(issue_index-SliceGroupW'(HistoryLag))];
+    end
+  end
+
+  // GROUP DELAY LINE
+  // Values move every cycle, because groups can follow each other in consecutive cycles.
+  udc_sgroup_t [            PredEntryLatency:1]                  group_q;
+  history_t    [            PredEntryLatency:1]                  expect_q;
+  udc_pixel_t  [PredEntryLatency:LookupStage+1][AboveWindow-1:0] window_q;
+  logic        [                       QpW-1:0]                  qp_q4;
+
+  always_ff @(posedge clk) begin
+    group_q[1]  <= ife_ich_group;
+    expect_q[1] <= expect_d1;
+    for (int s = 2; s <= PredEntryLatency; s++) begin
+      group_q[s]  <= group_q[s-1];
+      expect_q[s] <= expect_q[s-1];
+    end
+    window_q[LookupStage+1] <= lbuf_ich_above;
+    for (int s = LookupStage + 2; s <= PredEntryLatency; s++) begin
+      window_q[s] <= window_q[s-1];
+    end
+    qp_q4 <= rc_ich_qp;
+  end
+
+  // The history candidates of the lookup are the expected history.
+  logic snapshot_ok;
+
+  always_comb begin
+    snapshot_ok = 1'b1;
+    for (int k = 0; k < HistoryEntries; k++) begin
+      if (first_line_q2 || k < HistoryHistEntries) begin
+        if (cand_valid_d3[k] != expect_q[LookupStage].valid[k] ||
+            (cand_valid_d3[k] && cand_colour_d3[k] != expect_q[LookupStage].colour[k])) begin
+          snapshot_ok = 1'b0;
+        end
+      end else if (!cand_valid_d3[k] ||
+                   cand_colour_d3[k] != lbuf_ich_above[k-HistoryHistEntries]) begin
+        snapshot_ok = 1'b0;
+      end
+    end
+  end
+
+  snapshot_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) valid_q2 |-> snapshot_ok)
+  else $error("lookup does not see the history four groups back");
+
+  // CANDIDATE RULE
+  // Each pixel takes the lowest index whose colour is within eb(c) on every component.
+  udc_sgroup_t                               out_group;
+  udc_cfg_t                                  out_cfg;
+  logic          [ NumComp-1:0][SampleW-1:0] bound;
+  udc_ich_cand_t                             want;
+  logic          [GroupPix-1:0]              want_found;
+
+  assign out_group = group_q[PredEntryLatency];
+  assign out_cfg   = cfg_sets[out_group.tag.set_id];
+
+  // Only some fields of the configuration and tags are checked here.
+  logic unused_fields;
+  assign unused_fields = ^{out_cfg, pred_ich_rec_tag};
+
+  always_comb begin
+    for (int c = 0; c < NumComp; c++) begin
+      logic [ShiftW-1:0] shift;
+      shift    = udc_shift(qp_q4, c, (c != 0) && !out_cfg.ycbcr);
+      bound[c] = (shift == '0) ? '0 : SampleW'(1) << (shift - ShiftW'(1));
+    end
+  end
+
+  always_comb begin
+    want       = '0;
+    want_found = '0;
+    for (int j = 0; j < GroupPix; j++) begin
+      int         real_j;
+      udc_pixel_t source;
+      real_j = (j > int'(out_group.tag.last_pix)) ? int'(out_group.tag.last_pix) : j;
+      source = out_group.pix[real_j];
+      for (int k = HistoryEntries - 1; k >= 0; k--) begin
+        logic       present;
+        udc_pixel_t colour;
+        logic       inside_bound;
+        if (out_group.tag.first_line || k < HistoryHistEntries) begin
+          present = expect_q[PredEntryLatency].valid[k];
+          colour  = expect_q[PredEntryLatency].colour[k];
+        end else begin
+          present = 1'b1;
+          colour  = window_q[PredEntryLatency][k-HistoryHistEntries];
+        end
+        inside_bound = present;
+        for (int c = 0; c < NumComp; c++) begin
+          if (distance(colour[c], source[c]) > (SampleW + 1)'(bound[c])) begin
+            inside_bound = 1'b0;
+          end
+        end
+        if (inside_bound) begin
+          want_found[j]  = 1'b1;
+          want.index[j]  = HistoryIndexW'(k);
+          want.colour[j] = colour;
+        end
+      end
+    end
+    want.hit = out_cfg.ich_en && (out_cfg.chroma == Chroma444) && (&want_found);
+  end
+
+  hit_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ich_pred_cand_valid |-> ich_pred_cand.hit == want.hit)
+  else $error("history hit differs from the candidate rule");
+
+  index_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ich_pred_cand_valid && want.hit |->
+    ich_pred_cand.index == want.index && ich_pred_cand.colour == want.colour)
+  else $error("history index or colour differs from the candidate rule");
+
+  // COVERAGE
+  hit_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ich_pred_cand_valid && ich_pred_cand.hit);
+
+  window_hit_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ich_pred_cand_valid && ich_pred_cand.hit && ich_pred_cand.index[0] >= HistoryIndexW'(HistoryHistEntries) &&
+    !out_group.tag.first_line);
+
+  full_pending_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pending_count_q == PendingCountW'(PendingDepth));
+
+  full_history_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) &history_valid_q);
+
+endmodule
+
+bind udc_ich udc_ich_chk u_ich_chk (.*);
