@@ -16,8 +16,6 @@ module udc_pred
     input  logic          [        QpW-1:0] rc_pred_qp,
     input  logic                            ich_pred_cand_valid,
     input  udc_ich_cand_t                   ich_pred_cand,
-    input  logic                            bp_pred_dec_valid,
-    input  udc_bp_dec_t                     bp_pred_dec,
     output logic                            pred_rc_size_valid,
     output logic          [      SizeW-1:0] pred_rc_size,
     output udc_gtag_t                       pred_rc_size_tag,
@@ -35,34 +33,49 @@ module udc_pred
   localparam int unsigned LeftSelW = BpMaxVector + 1;
 
   // LOOP ENTRY
-  logic front_loop_valid;
-  udc_gtag_t front_loop_tag;
-  logic front_loop_flat;
-  logic [QpW-1:0] front_loop_qp;
-  logic [NumComp-1:0] front_loop_unit_present;
-  logic front_loop_subsampled;
-  logic front_loop_bp_use;
-  logic [BpVectorW-1:0] front_loop_bp_code;
-  logic front_loop_ich_hit;
-  logic [GroupPix-1:0][HistoryIndexW-1:0] front_loop_ich_index;
-  udc_pixel_t [GroupPix-1:0] front_loop_ich_colour;
-  logic [GroupPix-1:0][LeftSelW-1:0] front_loop_left_sel;
-  udc_pixel_t front_loop_left_start;
-  logic [GroupPix-1:0][NumComp-1:0][TermW-1:0] front_loop_term_left;
-  logic [GroupPix-1:0][NumComp-1:0][TermW-1:0] front_loop_term_above;
-  logic [GroupPix-1:0][NumComp-1:0][TermW-1:0] front_loop_term_grad;
-  udc_pixel_t [GroupPix-1:0] front_loop_above;
-  udc_pixel_t [GroupPix-1:0] front_loop_corner;
-  logic [GroupPix-1:0][NumComp-1:0] front_loop_corner_gt;
-  logic [GroupPix-1:0][NumComp-1:0] front_loop_corner_lt;
-  udc_pixel_t [GroupPix-1:0] front_loop_mid_rec;
-  udc_pixel_t [GroupPix-1:0] front_loop_mid_value;
-  logic [NumComp-1:0][ShiftW-1:0] front_loop_shift;
-  logic [NumComp-1:0][ShiftHotW-1:0] front_loop_shift_hot;
-  logic [NumComp-1:0][WidthW-1:0] front_loop_mid_width;
-  logic [NumComp-1:0][WidthMax-1:0] front_loop_mid_therm;
-  udc_pixel_t front_loop_sample_max;
-  logic [SizeW-1:0] front_loop_mid_size;
+  logic                                                  front_loop_valid;
+  udc_gtag_t                                             front_loop_tag;
+  logic                                                  front_loop_flat;
+  logic        [      QpW-1:0]                           front_loop_qp;
+  logic        [  NumComp-1:0]                           front_loop_unit_present;
+  logic                                                  front_loop_subsampled;
+  logic                                                  front_loop_bp_use;
+  logic        [BpVectorW-1:0]                           front_loop_bp_code;
+  logic        [ GroupPix-1:0][ LeftSelW-1:0]            front_loop_left_sel;
+  logic        [  NumComp-1:0]                           front_loop_left_first;
+  logic        [  NumComp-1:0]                           front_loop_left_only;
+  udc_pixel_t                                            front_loop_left_start;
+  logic        [ GroupPix-1:0][  NumComp-1:0][TermW-1:0] front_loop_term_left;
+  logic        [ GroupPix-1:0][  NumComp-1:0][TermW-1:0] front_loop_term_above;
+  logic        [ GroupPix-1:0][  NumComp-1:0][TermW-1:0] front_loop_term_grad;
+  udc_pixel_t  [ GroupPix-1:0]                           front_loop_above;
+  udc_pixel_t  [ GroupPix-1:0]                           front_loop_corner;
+  logic        [ GroupPix-1:0][  NumComp-1:0]            front_loop_corner_gt;
+  logic        [ GroupPix-1:0][  NumComp-1:0]            front_loop_corner_lt;
+  udc_pixel_t  [ GroupPix-1:0]                           front_loop_mid_rec;
+  udc_pixel_t  [ GroupPix-1:0]                           front_loop_mid_value;
+  logic        [  NumComp-1:0][   ShiftW-1:0]            front_loop_shift;
+  logic        [  NumComp-1:0][ShiftHotW-1:0]            front_loop_shift_hot;
+  logic        [  NumComp-1:0][   WidthW-1:0]            front_loop_mid_width;
+  logic        [  NumComp-1:0][ WidthMax-1:0]            front_loop_mid_therm;
+  udc_pixel_t                                            front_loop_sample_max;
+  logic        [    SizeW-1:0]                           front_loop_mid_size;
+
+  // BLOCK PREDICTION DECISION
+  logic                                                  bp_front_dec_valid;
+  udc_bp_dec_t                                           bp_front_dec;
+
+  udc_pred_bp u_bp (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_sets           (cfg_sets),
+      .ife_bp_group_valid (ife_pred_group_valid),
+      .ife_bp_group       (ife_pred_group),
+      .lbuf_bp_above_valid(lbuf_pred_above_valid),
+      .lbuf_bp_above      (lbuf_pred_above),
+      .bp_front_dec_valid (bp_front_dec_valid),
+      .bp_front_dec       (bp_front_dec)
+  );
 
   // FRONT END
   udc_pred_front u_front (
@@ -78,10 +91,8 @@ module udc_pred
       .pred_rc_qp_req_flat    (pred_rc_qp_req_flat),
       .rc_pred_qp_valid       (rc_pred_qp_valid),
       .rc_pred_qp             (rc_pred_qp),
-      .ich_pred_cand_valid    (ich_pred_cand_valid),
-      .ich_pred_cand          (ich_pred_cand),
-      .bp_pred_dec_valid      (bp_pred_dec_valid),
-      .bp_pred_dec            (bp_pred_dec),
+      .bp_front_dec_valid     (bp_front_dec_valid),
+      .bp_front_dec           (bp_front_dec),
       .front_loop_valid       (front_loop_valid),
       .front_loop_tag         (front_loop_tag),
       .front_loop_flat        (front_loop_flat),
@@ -90,10 +101,9 @@ module udc_pred
       .front_loop_subsampled  (front_loop_subsampled),
       .front_loop_bp_use      (front_loop_bp_use),
       .front_loop_bp_code     (front_loop_bp_code),
-      .front_loop_ich_hit     (front_loop_ich_hit),
-      .front_loop_ich_index   (front_loop_ich_index),
-      .front_loop_ich_colour  (front_loop_ich_colour),
       .front_loop_left_sel    (front_loop_left_sel),
+      .front_loop_left_first  (front_loop_left_first),
+      .front_loop_left_only   (front_loop_left_only),
       .front_loop_left_start  (front_loop_left_start),
       .front_loop_term_left   (front_loop_term_left),
       .front_loop_term_above  (front_loop_term_above),
@@ -113,6 +123,11 @@ module udc_pred
   );
 
   // RECONSTRUCTION LOOP
+  // The history candidate arrives in the cycle of the group's loop entry.
+  logic front_loop_ich_hit;
+
+  assign front_loop_ich_hit = ich_pred_cand_valid && ich_pred_cand.hit;
+
   udc_pred_loop u_loop (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -125,9 +140,11 @@ module udc_pred
       .front_loop_bp_use      (front_loop_bp_use),
       .front_loop_bp_code     (front_loop_bp_code),
       .front_loop_ich_hit     (front_loop_ich_hit),
-      .front_loop_ich_index   (front_loop_ich_index),
-      .front_loop_ich_colour  (front_loop_ich_colour),
+      .front_loop_ich_index   (ich_pred_cand.index),
+      .front_loop_ich_colour  (ich_pred_cand.colour),
       .front_loop_left_sel    (front_loop_left_sel),
+      .front_loop_left_first  (front_loop_left_first),
+      .front_loop_left_only   (front_loop_left_only),
       .front_loop_left_start  (front_loop_left_start),
       .front_loop_term_left   (front_loop_term_left),
       .front_loop_term_above  (front_loop_term_above),

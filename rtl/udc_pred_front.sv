@@ -7,50 +7,47 @@ module udc_pred_front
     localparam int unsigned WidthMax  = 12,
     localparam int unsigned LeftSelW  = BpMaxVector + 1
 ) (
-    input  logic                                                          clk,
-    input  logic                                                          rst_n,
-    input  udc_cfg_sets_t                                                 cfg_sets,
-    input  logic                                                          ife_pred_group_valid,
-    input  udc_sgroup_t                                                   ife_pred_group,
-    input  logic                                                          lbuf_pred_above_valid,
-    input  udc_pixel_t    [AboveWindow-1:0]                               lbuf_pred_above,
-    output logic                                                          pred_rc_qp_req_valid,
-    output udc_gtag_t                                                     pred_rc_qp_req_tag,
-    output logic                                                          pred_rc_qp_req_flat,
-    input  logic                                                          rc_pred_qp_valid,
-    input  logic          [        QpW-1:0]                               rc_pred_qp,
-    input  logic                                                          ich_pred_cand_valid,
-    input  udc_ich_cand_t                                                 ich_pred_cand,
-    input  logic                                                          bp_pred_dec_valid,
-    input  udc_bp_dec_t                                                   bp_pred_dec,
-    output logic                                                          front_loop_valid,
-    output udc_gtag_t                                                     front_loop_tag,
-    output logic                                                          front_loop_flat,
-    output logic          [        QpW-1:0]                               front_loop_qp,
-    output logic          [    NumComp-1:0]                               front_loop_unit_present,
-    output logic                                                          front_loop_subsampled,
-    output logic                                                          front_loop_bp_use,
-    output logic          [  BpVectorW-1:0]                               front_loop_bp_code,
-    output logic                                                          front_loop_ich_hit,
-    output logic          [   GroupPix-1:0][HistoryIndexW-1:0]            front_loop_ich_index,
-    output udc_pixel_t    [   GroupPix-1:0]                               front_loop_ich_colour,
-    output logic          [   GroupPix-1:0][     LeftSelW-1:0]            front_loop_left_sel,
-    output udc_pixel_t                                                    front_loop_left_start,
-    output logic          [   GroupPix-1:0][      NumComp-1:0][TermW-1:0] front_loop_term_left,
-    output logic          [   GroupPix-1:0][      NumComp-1:0][TermW-1:0] front_loop_term_above,
-    output logic          [   GroupPix-1:0][      NumComp-1:0][TermW-1:0] front_loop_term_grad,
-    output udc_pixel_t    [   GroupPix-1:0]                               front_loop_above,
-    output udc_pixel_t    [   GroupPix-1:0]                               front_loop_corner,
-    output logic          [   GroupPix-1:0][      NumComp-1:0]            front_loop_corner_gt,
-    output logic          [   GroupPix-1:0][      NumComp-1:0]            front_loop_corner_lt,
-    output udc_pixel_t    [   GroupPix-1:0]                               front_loop_mid_rec,
-    output udc_pixel_t    [   GroupPix-1:0]                               front_loop_mid_value,
-    output logic          [    NumComp-1:0][       ShiftW-1:0]            front_loop_shift,
-    output logic          [    NumComp-1:0][    ShiftHotW-1:0]            front_loop_shift_hot,
-    output logic          [    NumComp-1:0][       WidthW-1:0]            front_loop_mid_width,
-    output logic          [    NumComp-1:0][     WidthMax-1:0]            front_loop_mid_therm,
-    output udc_pixel_t                                                    front_loop_sample_max,
-    output logic          [      SizeW-1:0]                               front_loop_mid_size
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  udc_cfg_sets_t                                             cfg_sets,
+    input  logic                                                      ife_pred_group_valid,
+    input  udc_sgroup_t                                               ife_pred_group,
+    input  logic                                                      lbuf_pred_above_valid,
+    input  udc_pixel_t    [AboveWindow-1:0]                           lbuf_pred_above,
+    output logic                                                      pred_rc_qp_req_valid,
+    output udc_gtag_t                                                 pred_rc_qp_req_tag,
+    output logic                                                      pred_rc_qp_req_flat,
+    input  logic                                                      rc_pred_qp_valid,
+    input  logic          [        QpW-1:0]                           rc_pred_qp,
+    input  logic                                                      bp_front_dec_valid,
+    input  udc_bp_dec_t                                               bp_front_dec,
+    output logic                                                      front_loop_valid,
+    output udc_gtag_t                                                 front_loop_tag,
+    output logic                                                      front_loop_flat,
+    output logic          [        QpW-1:0]                           front_loop_qp,
+    output logic          [    NumComp-1:0]                           front_loop_unit_present,
+    output logic                                                      front_loop_subsampled,
+    output logic                                                      front_loop_bp_use,
+    output logic          [  BpVectorW-1:0]                           front_loop_bp_code,
+    output logic          [   GroupPix-1:0][ LeftSelW-1:0]            front_loop_left_sel,
+    output logic          [    NumComp-1:0]                           front_loop_left_first,
+    output logic          [    NumComp-1:0]                           front_loop_left_only,
+    output udc_pixel_t                                                front_loop_left_start,
+    output logic          [   GroupPix-1:0][  NumComp-1:0][TermW-1:0] front_loop_term_left,
+    output logic          [   GroupPix-1:0][  NumComp-1:0][TermW-1:0] front_loop_term_above,
+    output logic          [   GroupPix-1:0][  NumComp-1:0][TermW-1:0] front_loop_term_grad,
+    output udc_pixel_t    [   GroupPix-1:0]                           front_loop_above,
+    output udc_pixel_t    [   GroupPix-1:0]                           front_loop_corner,
+    output logic          [   GroupPix-1:0][  NumComp-1:0]            front_loop_corner_gt,
+    output logic          [   GroupPix-1:0][  NumComp-1:0]            front_loop_corner_lt,
+    output udc_pixel_t    [   GroupPix-1:0]                           front_loop_mid_rec,
+    output udc_pixel_t    [   GroupPix-1:0]                           front_loop_mid_value,
+    output logic          [    NumComp-1:0][   ShiftW-1:0]            front_loop_shift,
+    output logic          [    NumComp-1:0][ShiftHotW-1:0]            front_loop_shift_hot,
+    output logic          [    NumComp-1:0][   WidthW-1:0]            front_loop_mid_width,
+    output logic          [    NumComp-1:0][ WidthMax-1:0]            front_loop_mid_therm,
+    output udc_pixel_t                                                front_loop_sample_max,
+    output logic          [      SizeW-1:0]                           front_loop_mid_size
 );
 
   localparam int unsigned ThreshW = SampleW + 1;
@@ -63,23 +60,29 @@ module udc_pred_front
   udc_gtag_t                              tag_d1;
   udc_pixel_t [GroupPix-1:0]              pix_d1;
   logic       [ NumComp-1:0]              wide_d1;
+  logic       [ NumComp-1:0]              carried_d1;
   logic       [ NumComp-1:0]              present_d1;
+  logic       [ NumComp-1:0]              first_line_d1;
+  logic       [ NumComp-1:0]              left_first_d1;
   logic                                   is444_d1;
   logic       [ NumComp-1:0][ThreshW-1:0] thresh_d1;
   logic       [ NumComp-1:0]              comp_flat_d1;
   logic                                   flat_d1;
-  logic                                   ich_hit_d1;
-  logic                                   bp_use_d1;
+  logic       [ NumComp-1:0]              seen_q;
 
   assign cfg_d1   = cfg_sets[ife_pred_group.tag.set_id];
   assign tag_d1   = ife_pred_group.tag;
   assign is444_d1 = (cfg_d1.chroma == Chroma444);
 
-  // padding repeats the last real pixel
+  // Padding repeats the last real pixel. Subsampled chroma arrives padded already.
   always_comb begin
     for (int j = 0; j < GroupPix; j++) begin
-      pix_d1[j] = (j > int'(tag_d1.last_pix)) ? ife_pred_group.pix[tag_d1.last_pix] :
-          ife_pred_group.pix[j];
+      for (int c = 0; c < NumComp; c++) begin
+        pix_d1[j][c] = ife_pred_group.pix[j][c];
+        if ((c == 0 || is444_d1) && (j > int'(tag_d1.last_pix))) begin
+          pix_d1[j][c] = ife_pred_group.pix[tag_d1.last_pix][c];
+        end
+      end
     end
   end
 
@@ -91,10 +94,32 @@ module udc_pred_front
   end
 
   // unit placement
+  assign carried_d1 = {
+    tag_d1.chroma_lines[1] || is444_d1, tag_d1.chroma_lines[0] || is444_d1, 1'b1
+  };
   assign present_d1[0] = 1'b1;
   assign present_d1[1] = is444_d1 || (tag_d1.chroma_lines[0] && !tag_d1.group[0]);
   assign present_d1[2] = is444_d1 ||
       (tag_d1.chroma_lines[1] && (tag_d1.group[0] || tag_d1.line_last));
+
+  // A 4:2:0 component has no line above until a line of the slice has carried it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q <= '0;
+    end else if (ife_pred_group_valid && tag_d1.line_last) begin
+      seen_q <= (tag_d1.first_line ? '0 : seen_q) | carried_d1;
+    end
+  end
+
+  assign first_line_d1 = {NumComp{tag_d1.first_line}} | ~seen_q;
+
+  // The first Cr unit of a subsampled line sits in group 1.
+  always_comb begin
+    for (int c = 0; c < NumComp; c++) begin
+      left_first_d1[c] = tag_d1.line_first;
+    end
+    left_first_d1[2] = tag_d1.line_first || (!is444_d1 && (tag_d1.group == GroupW'(1)));
+  end
 
   // flatness: every ordered pair within the threshold
   always_comb begin
@@ -117,25 +142,19 @@ module udc_pred_front
 
   assign flat_d1 = &(comp_flat_d1 | ~present_d1);
 
-  // history and BP tools are 4:4:4 only
-  assign ich_hit_d1 = ich_pred_cand_valid && ich_pred_cand.hit && cfg_d1.ich_en && is444_d1;
-  assign bp_use_d1 = bp_pred_dec_valid && bp_pred_dec.use_bp && cfg_d1.bp_en && is444_d1 &&
-      !tag_d1.line_first;
-
   // STAGE 1 REGISTERS
-  logic                                          valid_q1;
-  udc_gtag_t                                     tag_q1;
-  udc_pixel_t [ GroupPix-1:0]                    pix_q1;
-  logic       [  NumComp-1:0]                    wide_q1;
-  logic       [  NumComp-1:0]                    present_q1;
-  logic       [     BpcW-1:0]                    bpc_q1;
-  logic                                          is444_q1;
-  logic                                          flat_q1;
-  logic                                          ich_hit_q1;
-  logic       [ GroupPix-1:0][HistoryIndexW-1:0] ich_index_q1;
-  udc_pixel_t [ GroupPix-1:0]                    ich_colour_q1;
-  logic                                          bp_use_q1;
-  logic       [BpVectorW-1:0]                    bp_code_q1;
+  logic                       valid_q1;
+  udc_gtag_t                  tag_q1;
+  udc_pixel_t [ GroupPix-1:0] pix_q1;
+  logic       [  NumComp-1:0] wide_q1;
+  logic       [  NumComp-1:0] present_q1;
+  logic       [  NumComp-1:0] first_line_q1;
+  logic       [  NumComp-1:0] left_first_q1;
+  logic       [     BpcW-1:0] bpc_q1;
+  logic                       is444_q1;
+  logic                       flat_q1;
+  logic                       bp_use_q1;
+  logic       [BpVectorW-1:0] bp_code_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,27 +170,29 @@ module udc_pred_front
       pix_q1        <= pix_d1;
       wide_q1       <= wide_d1;
       present_q1    <= present_d1;
+      first_line_q1 <= first_line_d1;
+      left_first_q1 <= left_first_d1;
       bpc_q1        <= cfg_d1.bpc;
       is444_q1      <= is444_d1;
       flat_q1       <= flat_d1;
-      ich_hit_q1    <= ich_hit_d1;
-      ich_index_q1  <= ich_pred_cand.index;
-      ich_colour_q1 <= ich_pred_cand.colour;
-      bp_use_q1     <= bp_use_d1;
-      bp_code_q1    <= bp_pred_dec.vector_code;
     end
   end
 
+  // The BP unit registers its decision in this cycle and gates it by tool and format.
+  assign bp_use_q1 = bp_front_dec_valid && bp_front_dec.use_bp;
+  assign bp_code_q1 = bp_front_dec.vector_code;
+
   // QP REQUEST
   assign pred_rc_qp_req_valid = valid_q1;
-  assign pred_rc_qp_req_tag   = tag_q1;
-  assign pred_rc_qp_req_flat  = flat_q1;
+  assign pred_rc_qp_req_tag = tag_q1;
+  assign pred_rc_qp_req_flat = flat_q1;
 
   // STAGE 1: DEPTH AND LEFT SOURCE
   logic       [ NumComp-1:0][    BpcW-1:0] depth_d2;
   udc_pixel_t                              half_range_d2;
   udc_pixel_t                              sample_max_d2;
   logic       [GroupPix-1:0][LeftSelW-1:0] left_sel_d2;
+  logic       [ NumComp-1:0]               left_only_d2;
 
   always_comb begin
     for (int c = 0; c < NumComp; c++) begin
@@ -195,23 +216,26 @@ module udc_pred_front
     end
   end
 
+  // BP and a first line of the component predict from the left alone
+  assign left_only_d2 = first_line_q1 | {NumComp{bp_use_q1}};
+
   // STAGE 2 REGISTERS
-  logic                                          valid_q2;
-  udc_gtag_t                                     tag_q2;
-  udc_pixel_t [ GroupPix-1:0]                    pix_q2;
-  logic       [  NumComp-1:0][         BpcW-1:0] depth_q2;
-  logic       [  NumComp-1:0]                    wide_q2;
-  logic       [  NumComp-1:0]                    present_q2;
-  logic                                          is444_q2;
-  logic                                          flat_q2;
-  logic                                          ich_hit_q2;
-  logic       [ GroupPix-1:0][HistoryIndexW-1:0] ich_index_q2;
-  udc_pixel_t [ GroupPix-1:0]                    ich_colour_q2;
-  logic                                          bp_use_q2;
-  logic       [BpVectorW-1:0]                    bp_code_q2;
-  udc_pixel_t                                    half_range_q2;
-  udc_pixel_t                                    sample_max_q2;
-  logic       [ GroupPix-1:0][     LeftSelW-1:0] left_sel_q2;
+  logic                                     valid_q2;
+  udc_gtag_t                                tag_q2;
+  udc_pixel_t [ GroupPix-1:0]               pix_q2;
+  logic       [  NumComp-1:0][    BpcW-1:0] depth_q2;
+  logic       [  NumComp-1:0]               wide_q2;
+  logic       [  NumComp-1:0]               present_q2;
+  logic       [  NumComp-1:0]               first_line_q2;
+  logic       [  NumComp-1:0]               left_first_q2;
+  logic       [  NumComp-1:0]               left_only_q2;
+  logic                                     is444_q2;
+  logic                                     flat_q2;
+  logic                                     bp_use_q2;
+  logic       [BpVectorW-1:0]               bp_code_q2;
+  udc_pixel_t                               half_range_q2;
+  udc_pixel_t                               sample_max_q2;
+  logic       [ GroupPix-1:0][LeftSelW-1:0] left_sel_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,11 +252,11 @@ module udc_pred_front
       depth_q2      <= depth_d2;
       wide_q2       <= wide_q1;
       present_q2    <= present_q1;
+      first_line_q2 <= first_line_q1;
+      left_first_q2 <= left_first_q1;
+      left_only_q2  <= left_only_d2;
       is444_q2      <= is444_q1;
       flat_q2       <= flat_q1;
-      ich_hit_q2    <= ich_hit_q1;
-      ich_index_q2  <= ich_index_q1;
-      ich_colour_q2 <= ich_colour_q1;
       bp_use_q2     <= bp_use_q1;
       bp_code_q2    <= bp_code_q1;
       half_range_q2 <= half_range_d2;
@@ -265,32 +289,35 @@ module udc_pred_front
     end
   end
 
-  // first group of a line: above(0), or the midpoint on a first line
-  assign left_start_d3 = tag_q2.first_line ? half_range_q2 : lbuf_pred_above[2];
+  // first unit of a line: above(0), or the midpoint on a first line of the component
+  always_comb begin
+    for (int c = 0; c < NumComp; c++) begin
+      left_start_d3[c] = first_line_q2[c] ? half_range_q2[c] : lbuf_pred_above[2][c];
+    end
+  end
 
   // STAGE 3 REGISTERS
-  logic                                                     valid_q3;
-  udc_gtag_t                                                tag_q3;
-  udc_pixel_t [ GroupPix-1:0]                               pix_q3;
-  logic       [  NumComp-1:0][         BpcW-1:0]            depth_q3;
-  logic       [  NumComp-1:0]                               wide_q3;
-  logic       [  NumComp-1:0]                               present_q3;
-  logic                                                     is444_q3;
-  logic                                                     flat_q3;
-  logic                                                     ich_hit_q3;
-  logic       [ GroupPix-1:0][HistoryIndexW-1:0]            ich_index_q3;
-  udc_pixel_t [ GroupPix-1:0]                               ich_colour_q3;
-  logic                                                     bp_use_q3;
-  logic       [BpVectorW-1:0]                               bp_code_q3;
-  udc_pixel_t                                               sample_max_q3;
-  logic       [ GroupPix-1:0][     LeftSelW-1:0]            left_sel_q3;
-  udc_pixel_t [ GroupPix-1:0]                               above_q3;
-  udc_pixel_t [ GroupPix-1:0]                               corner_q3;
-  logic       [ GroupPix-1:0][      NumComp-1:0][TermW-1:0] diff_above_q3;
-  logic       [ GroupPix-1:0][      NumComp-1:0][TermW-1:0] diff_grad_q3;
-  logic       [ GroupPix-1:0][      NumComp-1:0]            corner_gt_q3;
-  logic       [ GroupPix-1:0][      NumComp-1:0]            corner_lt_q3;
-  udc_pixel_t                                               left_start_q3;
+  logic                                                valid_q3;
+  udc_gtag_t                                           tag_q3;
+  udc_pixel_t [ GroupPix-1:0]                          pix_q3;
+  logic       [  NumComp-1:0][    BpcW-1:0]            depth_q3;
+  logic       [  NumComp-1:0]                          wide_q3;
+  logic       [  NumComp-1:0]                          present_q3;
+  logic       [  NumComp-1:0]                          left_first_q3;
+  logic       [  NumComp-1:0]                          left_only_q3;
+  logic                                                is444_q3;
+  logic                                                flat_q3;
+  logic                                                bp_use_q3;
+  logic       [BpVectorW-1:0]                          bp_code_q3;
+  udc_pixel_t                                          sample_max_q3;
+  logic       [ GroupPix-1:0][LeftSelW-1:0]            left_sel_q3;
+  udc_pixel_t [ GroupPix-1:0]                          above_q3;
+  udc_pixel_t [ GroupPix-1:0]                          corner_q3;
+  logic       [ GroupPix-1:0][ NumComp-1:0][TermW-1:0] diff_above_q3;
+  logic       [ GroupPix-1:0][ NumComp-1:0][TermW-1:0] diff_grad_q3;
+  logic       [ GroupPix-1:0][ NumComp-1:0]            corner_gt_q3;
+  logic       [ GroupPix-1:0][ NumComp-1:0]            corner_lt_q3;
+  udc_pixel_t                                          left_start_q3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,11 +334,10 @@ module udc_pred_front
       depth_q3      <= depth_q2;
       wide_q3       <= wide_q2;
       present_q3    <= present_q2;
+      left_first_q3 <= left_first_q2;
+      left_only_q3  <= left_only_q2;
       is444_q3      <= is444_q2;
       flat_q3       <= flat_q2;
-      ich_hit_q3    <= ich_hit_q2;
-      ich_index_q3  <= ich_index_q2;
-      ich_colour_q3 <= ich_colour_q2;
       bp_use_q3     <= bp_use_q2;
       bp_code_q3    <= bp_code_q2;
       sample_max_q3 <= sample_max_q2;
@@ -400,10 +426,9 @@ module udc_pred_front
       front_loop_subsampled   <= !is444_q3;
       front_loop_bp_use       <= bp_use_q3;
       front_loop_bp_code      <= bp_code_q3;
-      front_loop_ich_hit      <= ich_hit_q3;
-      front_loop_ich_index    <= ich_index_q3;
-      front_loop_ich_colour   <= ich_colour_q3;
       front_loop_left_sel     <= left_sel_q3;
+      front_loop_left_first   <= left_first_q3;
+      front_loop_left_only    <= left_only_q3;
       front_loop_left_start   <= left_start_q3;
       front_loop_term_left    <= term_left_d4;
       front_loop_term_above   <= term_above_d4;
@@ -428,6 +453,6 @@ module udc_pred_front
   logic unused_inputs;
   assign unused_inputs = ^{cfg_d1, lbuf_pred_above_valid, rc_pred_qp_valid, lbuf_pred_above[0],
                            lbuf_pred_above[AboveWindow-2], lbuf_pred_above[AboveWindow-1],
-                           bp_pred_dec.repeat_vector};
+                           bp_front_dec.repeat_vector};
 
 endmodule

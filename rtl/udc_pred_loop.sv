@@ -21,6 +21,8 @@ module udc_pred_loop
     input  logic        [ GroupPix-1:0][HistoryIndexW-1:0]            front_loop_ich_index,
     input  udc_pixel_t  [ GroupPix-1:0]                               front_loop_ich_colour,
     input  logic        [ GroupPix-1:0][     LeftSelW-1:0]            front_loop_left_sel,
+    input  logic        [  NumComp-1:0]                               front_loop_left_first,
+    input  logic        [  NumComp-1:0]                               front_loop_left_only,
     input  udc_pixel_t                                                front_loop_left_start,
     input  logic        [ GroupPix-1:0][      NumComp-1:0][TermW-1:0] front_loop_term_left,
     input  logic        [ GroupPix-1:0][      NumComp-1:0][TermW-1:0] front_loop_term_above,
@@ -86,7 +88,6 @@ module udc_pred_loop
   logic                                                bp_repeat_d5;
   logic       [  NumComp-1:0][  SsLenW-1:0]            len_offset_d5;
   logic       [  NumComp-1:0][ SampleW-1:0]            step_mask_d5;
-  logic                                                force_left_d5;
 
   always_comb begin
     left_cand_d5[0] = front_loop_left_start;
@@ -98,20 +99,23 @@ module udc_pred_loop
     end
   end
 
-  // one-hot AND-OR select of the left source per pixel
+  // One-hot AND-OR select of the left source per pixel. A component at its first unit of
+  // the line takes the line-start value, which only Cr in group 1 of a subsampled line needs.
   always_comb begin
     for (int j = 0; j < GroupPix; j++) begin
-      left_d5[j] = '0;
-      for (int k = 0; k < LeftSelW; k++) begin
-        left_d5[j] = left_d5[j] |
-            (left_cand_d5[k] & {(NumComp * SampleW) {front_loop_left_sel[j][k]}});
+      for (int c = 0; c < NumComp; c++) begin
+        left_d5[j][c] = '0;
+        for (int k = 0; k < LeftSelW; k++) begin
+          logic pick;
+          pick = (k == 0) ? (front_loop_left_sel[j][k] || front_loop_left_first[c]) :
+              (front_loop_left_sel[j][k] && !front_loop_left_first[c]);
+          left_d5[j][c] = left_d5[j][c] | (left_cand_d5[k][c] & {SampleW{pick}});
+        end
       end
     end
   end
 
-  // MAP picks x - a, x - b or x - b + c - a; BP and first lines always take x - a.
-  assign force_left_d5 = front_loop_tag.first_line || front_loop_bp_use;
-
+  // MAP picks x - a, x - b or x - b + c - a; BP and first lines take x - a.
   always_comb begin
     for (int j = 0; j < GroupPix; j++) begin
       for (int c = 0; c < NumComp; c++) begin
@@ -129,7 +133,7 @@ module udc_pred_loop
         a_lt_b = left_d5[j][c] < front_loop_above[j][c];
         c_gt_a = front_loop_corner[j][c] > left_d5[j][c];
         c_lt_a = front_loop_corner[j][c] < left_d5[j][c];
-        pick_left = force_left_d5 || (front_loop_corner_gt[j][c] && !a_gt_b) ||
+        pick_left = front_loop_left_only[c] || (front_loop_corner_gt[j][c] && !a_gt_b) ||
             (front_loop_corner_lt[j][c] && !a_lt_b);
         pick_above = (c_gt_a && a_gt_b) || (c_lt_a && a_lt_b);
         resid_d5[j][c] = pick_left ? resid_left :
@@ -176,6 +180,7 @@ module udc_pred_loop
   udc_pixel_t [ GroupPix-1:0]                               ich_colour_q5;
   logic       [ GroupPix-1:0][      NumComp-1:0][TermW-1:0] resid_q5;
   logic       [ GroupPix-1:0][      NumComp-1:0][TermW-1:0] term_left_q5;
+  udc_pixel_t                                               left_q5;
   logic       [  NumComp-1:0][     WidthMax-1:0]            pse_therm_q5;
   logic       [  NumComp-1:0][       WidthW-1:0]            pse_q5;
   logic       [  NumComp-1:0][       SsLenW-1:0]            len_offset_q5;
@@ -212,6 +217,7 @@ module udc_pred_loop
       ich_colour_q5 <= front_loop_ich_colour;
       resid_q5      <= resid_d5;
       term_left_q5  <= front_loop_term_left;
+      left_q5       <= left_d5[0];
       pse_therm_q5  <= pse_therm_d5;
       pse_q5        <= pse_d5;
       len_offset_q5 <= len_offset_d5;
@@ -238,6 +244,7 @@ module udc_pred_loop
   logic       [ NumComp-1:0][  WidthW-1:0]                prefix_d6;
   logic       [ NumComp-1:0][  SsLenW-1:0]                len_d6;
   udc_pixel_t [GroupPix-1:0]                              rec_d6;
+  udc_pixel_t [GroupPix-1:0]                              mid_rec_d6;
   logic       [GroupPix-1:0][ NumComp-1:0][ResidualW-1:0] value_d6;
 
   always_comb begin
@@ -276,19 +283,23 @@ module udc_pred_loop
     end
   end
 
+  // A component the group does not code carries its left neighbour to the next unit.
   always_comb begin
     for (int j = 0; j < GroupPix; j++) begin
       for (int c = 0; c < NumComp; c++) begin
         logic [TermW-1:0] raw;
         raw = term_left_q5[j][c] - TermW'(resid_q5[j][c][SampleW-1:0] & step_mask_q5[c]);
-        if (raw[TermW-1]) begin
+        if (!present_q5[c]) begin
+          rec_d6[j][c] = left_q5[c];
+        end else if (raw[TermW-1]) begin
           rec_d6[j][c] = '0;
         end else if ((raw[MagW-1:0] & ~MagW'(sample_max_q5[c])) != '0) begin
           rec_d6[j][c] = sample_max_q5[c];
         end else begin
           rec_d6[j][c] = raw[SampleW-1:0];
         end
-        value_d6[j][c] = ResidualW'($signed(resid_q5[j][c]) >>> shift_q5[c]);
+        value_d6[j][c]   = ResidualW'($signed(resid_q5[j][c]) >>> shift_q5[c]);
+        mid_rec_d6[j][c] = present_q5[c] ? mid_rec_q5[j][c] : left_q5[c];
       end
     end
   end
@@ -299,7 +310,6 @@ module udc_pred_loop
   logic                                                         flat_q6;
   logic       [      QpW-1:0]                                   qp_q6;
   logic       [  NumComp-1:0]                                   present_q6;
-  logic                                                         subsampled_q6;
   logic                                                         bp_use_q6;
   logic       [BpVectorW-1:0]                                   bp_code_q6;
   logic                                                         bp_repeat_q6;
@@ -333,7 +343,6 @@ module udc_pred_loop
       flat_q6        <= flat_q5;
       qp_q6          <= qp_q5;
       present_q6     <= present_q5;
-      subsampled_q6  <= subsampled_q5;
       bp_use_q6      <= bp_use_q5;
       bp_code_q6     <= bp_code_q5;
       bp_repeat_q6   <= bp_repeat_q5;
@@ -347,7 +356,7 @@ module udc_pred_loop
       len_q6         <= len_d6;
       rec_q6         <= rec_d6;
       value_q6       <= value_d6;
-      mid_rec_q6     <= mid_rec_q5;
+      mid_rec_q6     <= mid_rec_d6;
       mid_value_q6   <= mid_value_q5;
       mid_width_q6   <= mid_width_q5;
       mid_therm_q6   <= mid_therm_q5;
@@ -437,10 +446,8 @@ module udc_pred_loop
     end
   end
 
-  // line store fields written by this line
-  assign wr_comp_d7[0] = 1'b1;
-  assign wr_comp_d7[1] = !subsampled_q6 || tag_q6.chroma_lines[0];
-  assign wr_comp_d7[2] = !subsampled_q6 || tag_q6.chroma_lines[1];
+  // line store components of the group
+  assign wr_comp_d7 = present_q6;
 
   // LOOP EXIT REGISTERS
   logic                      valid_q7;

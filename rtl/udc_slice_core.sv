@@ -50,13 +50,10 @@ module udc_slice_core
   logic          [              3:0][MuxWordW-1:0]               smux_rbuf_words;
   logic                                                          smux_rbuf_slice_last;
 
-  // Index colour history and block prediction are not built yet, so the
-  // loop never sees a history hit or a BP decision.
+  // Index colour history is not built yet, so the loop never sees a history hit.
   udc_ich_cand_t                                                 ich_pred_cand;
-  udc_bp_dec_t                                                   bp_pred_dec;
 
   assign ich_pred_cand = '0;
-  assign bp_pred_dec   = '0;
 
   udc_lbuf u_lbuf (
       .clk                  (clk),
@@ -87,8 +84,6 @@ module udc_slice_core
       .rc_pred_qp           (rc_pred_qp),
       .ich_pred_cand_valid  (1'b0),
       .ich_pred_cand        (ich_pred_cand),
-      .bp_pred_dec_valid    (1'b0),
-      .bp_pred_dec          (bp_pred_dec),
       .pred_rc_size_valid   (pred_rc_size_valid),
       .pred_rc_size         (pred_rc_size),
       .pred_rc_size_tag     (pred_rc_size_tag),

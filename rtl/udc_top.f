@@ -11,6 +11,7 @@ rtl/udc_ife_csc.sv
 rtl/udc_ife_deal.sv
 rtl/udc_ife.sv
 rtl/udc_lbuf.sv
+rtl/udc_pred_bp.sv
 rtl/udc_pred_front.sv
 rtl/udc_pred_loop.sv
 rtl/udc_pred.sv

@@ -3,6 +3,7 @@ rtl/chk/udc_cfg_chk.sv
 rtl/chk/udc_ife_chk.sv
 rtl/chk/udc_lbuf_chk.sv
 rtl/chk/udc_pred_chk.sv
+rtl/chk/udc_pred_bp_chk.sv
 rtl/chk/udc_rc_chk.sv
 rtl/chk/udc_ec_chk.sv
 rtl/chk/udc_smux_chk.sv

@@ -13,8 +13,7 @@ module udc_pred_chk
     input logic                         rc_pred_qp_valid,
     input logic          [     QpW-1:0] rc_pred_qp,
     input logic                         ich_pred_cand_valid,
-    input logic                         bp_pred_dec_valid,
-    input udc_bp_dec_t                  bp_pred_dec,
+    input udc_ich_cand_t                ich_pred_cand,
     input logic                         pred_rc_size_valid,
     input logic          [   SizeW-1:0] pred_rc_size,
     input udc_gtag_t                    pred_rc_size_tag,
@@ -25,14 +24,15 @@ module udc_pred_chk
     input udc_pixel_t    [GroupPix-1:0] pred_lbuf_wr_pix,
     input logic          [ NumComp-1:0] pred_lbuf_wr_comp,
     input logic                         front_loop_valid,
-    input udc_gtag_t                    front_loop_tag
+    input udc_gtag_t                    front_loop_tag,
+    input logic          [ NumComp-1:0] front_loop_unit_present
 );
 
   localparam int unsigned ExitLatency = 7;
+  localparam int unsigned EntryToExit = ExitLatency - PredEntryLatency;
   localparam int unsigned LoopCycles = 3;
   localparam int unsigned QpLookahead = 3;
   localparam int unsigned MaxUnitWidth = 12;
-  localparam int unsigned MaxBpCode = 29;
   localparam int unsigned OutstandingW = 4;
   localparam int unsigned FlagBits = 1;
   localparam int unsigned MidFieldBits = 3;  // 10 0
@@ -117,11 +117,12 @@ module udc_pred_chk
     return fit;
   endfunction
 
-  // every sample within its error bound and its range
+  // Every coded sample is within its error bound and its range. Subsampled chroma arrives
+  // padded, so only luma and 4:4:4 samples repeat the last real pixel here.
   function automatic logic within_bound(
       input udc_pixel_t [GroupPix-1:0] source, input logic [1:0] last_pix,
-      input udc_pixel_t [GroupPix-1:0] rec, input logic [BpcW-1:0] bpc, input logic ycbcr,
-      input logic [QpW-1:0] qp);
+      input udc_pixel_t [GroupPix-1:0] rec, input logic [NumComp-1:0] coded, input logic subsampled,
+      input logic [BpcW-1:0] bpc, input logic ycbcr, input logic [QpW-1:0] qp);
     logic ok;
     ok = 1'b1;
     for (int c = 0; c < NumComp; c++) begin
@@ -134,10 +135,13 @@ module udc_pred_chk
       for (int j = 0; j < GroupPix; j++) begin
         int x;
         int r;
-        x = int'(source[(j>int'(last_pix))?int'(last_pix) : j][c]);
+        x = int'(source[j][c]);
+        if ((c == 0 || !subsampled) && j > int'(last_pix)) begin
+          x = int'(source[last_pix][c]);
+        end
         r = int'(rec[j][c]);
-        if (r > (1 << depth) - 1) ok = 1'b0;
-        if (x - r > bound || r - x > bound) ok = 1'b0;
+        if (coded[c] && r > (1 << depth) - 1) ok = 1'b0;
+        if (coded[c] && (x - r > bound || r - x > bound)) ok = 1'b0;
       end
     end
     return ok;
@@ -153,7 +157,7 @@ module udc_pred_chk
 
   // Only some fields of the configuration and tags are checked here.
   logic unused_fields;
-  assign unused_fields = ^{in_cfg, exit_cfg, qp_cfg, bp_pred_dec, front_loop_tag, pred_ec_group};
+  assign unused_fields = ^{in_cfg, exit_cfg, qp_cfg, ich_pred_cand, front_loop_tag, pred_ec_group};
 
   // INPUT CADENCE
   // After a group of n real pixels the next group comes no earlier than n cycles later.
@@ -171,11 +175,6 @@ module udc_pred_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     ife_pred_group_valid && ife_pred_group.tag.last_pix != 2'd2 |-> ife_pred_group.tag.line_last)
   else $error("short group inside a line");
-
-  format_444_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    ife_pred_group_valid |-> in_cfg.chroma == Chroma444)
-  else $error("chroma subsampling reached the predictor, which codes 4:4:4 only");
 
   // LOOP CADENCE
   // Inside a line the loop takes a group at most every three cycles.
@@ -278,23 +277,23 @@ module udc_pred_chk
   ))
   else $error("line-above window without a group");
 
-  // HISTORY CANDIDATE AND BP DECISION
-  cand_with_group_a :
+  // HISTORY CANDIDATE
+  cand_at_entry_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    ich_pred_cand_valid |-> ife_pred_group_valid)
-  else $error("history candidate outside a group cycle");
+    ich_pred_cand_valid |-> front_loop_valid)
+  else $error("history candidate outside the cycle of a loop entry");
 
-  bp_with_group_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    bp_pred_dec_valid |-> ife_pred_group_valid)
-  else $error("BP decision outside a group cycle");
+  entry_latency_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) front_loop_valid == $past(
+      ife_pred_group_valid, PredEntryLatency
+  ))
+  else $error("loop entry not four cycles after the group");
 
-  bp_vector_a :
+  subsampled_tools_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    ife_pred_group_valid && bp_pred_dec_valid && bp_pred_dec.use_bp && in_cfg.bp_en |->
-    ife_pred_group.tag.group >= GroupW'(2) && int'(bp_pred_dec.vector_code) <= MaxBpCode &&
-    int'(bp_pred_dec.vector_code) + BpMinVector <= GroupPix * int'(ife_pred_group.tag.group))
-  else $error("BP vector reaches outside the line or before group 2");
+    pred_ec_group_valid && exit_cfg.chroma != Chroma444 |->
+    pred_ec_group.mode == ModeMap || pred_ec_group.mode == ModeMid)
+  else $error("history or BP mode in a subsampled format");
 
   // LOOP EXIT
   exit_latency_a :
@@ -324,8 +323,21 @@ module udc_pred_chk
 
   write_mask_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    pred_lbuf_wr_valid |-> pred_lbuf_wr_comp == '1)
-  else $error("partial line-store write in 4:4:4");
+    pred_lbuf_wr_valid |-> pred_lbuf_wr_comp == pred_ec_group.unit_present &&
+    (exit_cfg.chroma != Chroma444 || pred_lbuf_wr_comp == '1))
+  else $error("line-store write mask differs from the coded units");
+
+  present_luma_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pred_ec_group_valid |-> pred_ec_group.unit_present[0])
+  else $error("group without its luma unit");
+
+  entry_present_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    front_loop_valid |=> ##(EntryToExit - 1) pred_ec_group.unit_present == $past(
+      front_loop_unit_present, EntryToExit
+  ))
+  else $error("unit presence changed inside the loop");
 
   // source of the group at the loop exit
   udc_pixel_t [ExitLatency-1:0][GroupPix-1:0] source_q;
@@ -342,6 +354,8 @@ module udc_pred_chk
       source_q[ExitLatency-1],
       pred_lbuf_wr_tag.last_pix,
       pred_lbuf_wr_pix,
+      pred_lbuf_wr_comp,
+      exit_cfg.chroma != Chroma444,
       exit_cfg.bpc,
       exit_cfg.ycbcr,
       pred_ec_group.qp

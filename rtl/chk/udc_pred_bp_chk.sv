@@ -1,0 +1,208 @@
+// Bound checker of udc_pred_bp: decision timing, vector range and a reference decision.
+module udc_pred_bp_chk
+  import udc_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input udc_cfg_sets_t                   cfg_sets,
+    input logic                            ife_bp_group_valid,
+    input udc_sgroup_t                     ife_bp_group,
+    input logic                            lbuf_bp_above_valid,
+    input udc_pixel_t    [AboveWindow-1:0] lbuf_bp_above,
+    input logic                            bp_front_dec_valid,
+    input udc_bp_dec_t                     bp_front_dec
+);
+
+  localparam int unsigned MaxGroups = (MaxSliceWidth + GroupPix - 1) / GroupPix;
+  localparam int unsigned MaxBpCode = BpMaxVector - BpMinVector;
+  localparam int unsigned WindowLeft = 2;  // window entry of position i
+
+  // RESET SEEN
+  // Flops start random, so no property is evaluated before the first reset. The initial
+  // value serves simulation only, and nothing in the design relies on it.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  udc_cfg_t in_cfg;
+
+  assign in_cfg = cfg_sets[ife_bp_group.tag.set_id];
+
+  // Only some fields of the configuration and tags are checked here.
+  logic unused_fields;
+  assign unused_fields = ^{in_cfg, ife_bp_group};
+
+  // SOURCE AND WINDOWS OF THE LINE
+  // The reference keeps the real source pixels by position and every group's window by
+  // group number, and decides from them with the costs written out as sums.
+  udc_pixel_t                               source_q       [MaxSliceWidth];
+  udc_pixel_t [AboveWindow-1:0]             window_q       [    MaxGroups];
+  logic       [LbufLatency-1:0][GroupW-1:0] window_group_q;
+
+  always_ff @(posedge clk) begin
+    if (ife_bp_group_valid) begin
+      for (int j = 0; j < GroupPix; j++) begin
+        if (j <= int'(ife_bp_group.tag.last_pix)) begin
+          source_q[GroupPix*int'(ife_bp_group.tag.group)+j] <= ife_bp_group.pix[j];
+        end
+      end
+    end
+    window_group_q <= {window_group_q[LbufLatency-2:0], ife_bp_group.tag.group};
+    if (lbuf_bp_above_valid) begin
+      window_q[window_group_q[LbufLatency-1]] <= lbuf_bp_above;
+    end
+  end
+
+  function automatic int abs_diff(input int x, input int y);
+    return (x > y) ? x - y : y - x;
+  endfunction
+
+  function automatic udc_bp_dec_t reference_dec(input int k, input logic first_line);
+    udc_bp_dec_t dec;
+    int i2;
+    int best_sad;
+    int best_vector;
+    int map_sad;
+    dec = '0;
+    if (k < 2) return dec;
+    i2 = GroupPix * (k - 2);
+    best_sad = -1;
+    best_vector = 0;
+    for (int v = BpMinVector; v <= BpMaxVector; v++) begin
+      if (i2 - v >= 0) begin
+        int sad;
+        sad = 0;
+        for (int j = 0; j < GroupPix; j++) begin
+          for (int c = 0; c < NumComp; c++) begin
+            sad += abs_diff(int'(source_q[i2+j][c]), int'(source_q[i2+j-v][c]));
+          end
+        end
+        if (best_sad < 0 || sad < best_sad) begin
+          best_sad = sad;
+          best_vector = v;
+        end
+      end
+    end
+    if (best_vector == 0) return dec;
+    map_sad = 0;
+    for (int j = 0; j < GroupPix; j++) begin
+      for (int c = 0; c < NumComp; c++) begin
+        int a;
+        int b;
+        int cc;
+        int pred;
+        a = int'(source_q[i2-1][c]);
+        b = int'(window_q[k-2][WindowLeft+j][c]);
+        cc = int'(window_q[k-2][WindowLeft+j-1][c]);
+        pred = a + b - cc;
+        if (pred < ((a < b) ? a : b)) pred = (a < b) ? a : b;
+        if (pred > ((a < b) ? b : a)) pred = (a < b) ? b : a;
+        if (first_line) pred = a;
+        map_sad += abs_diff(int'(source_q[i2+j][c]), pred);
+      end
+    end
+    if (best_sad < map_sad) begin
+      dec.use_bp = 1'b1;
+      dec.vector_code = BpVectorW'(best_vector - BpMinVector);
+    end
+    return dec;
+  endfunction
+
+  udc_bp_dec_t              reference_d;
+  udc_bp_dec_t              reference_q;
+  logic                     considered_q;
+  logic        [GroupW-1:0] group_q;
+
+  always_comb begin
+    reference_d = '0;
+    if (ife_bp_group_valid) begin
+      reference_d = reference_dec(int'(ife_bp_group.tag.group), ife_bp_group.tag.first_line);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ife_bp_group_valid) begin
+      reference_q  <= reference_d;
+      considered_q <= in_cfg.bp_en && in_cfg.chroma == Chroma444;
+      group_q      <= ife_bp_group.tag.group;
+    end
+  end
+
+  // TIMING
+  dec_timing_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) bp_front_dec_valid == $past(
+      ife_bp_group_valid, BpDecLatency
+  ))
+  else $error("BP decision not one cycle after its group");
+
+  window_timing_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    lbuf_bp_above_valid == $past(
+      ife_bp_group_valid, LbufLatency
+  ))
+  else $error("line-above window not two cycles after its group");
+
+  line_cadence_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ife_bp_group_valid && !ife_bp_group.tag.line_last |=> !ife_bp_group_valid [* 2])
+  else $error("two groups of one line less than three cycles apart");
+
+  // DECISION
+  vector_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    bp_front_dec_valid && bp_front_dec.use_bp |->
+    considered_q && int'(bp_front_dec.vector_code) <= MaxBpCode &&
+    int'(bp_front_dec.vector_code) + BpMinVector <= GroupPix * (int'(group_q) - 2))
+  else $error("BP vector outside the line, before group 2 or with the tool off");
+
+  repeat_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    bp_front_dec_valid |-> !bp_front_dec.repeat_vector)
+  else $error("BP unit set the repeat flag");
+
+  reference_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    bp_front_dec_valid && considered_q |-> bp_front_dec == reference_q)
+  else
+    $error(
+        "BP decision of group %0d is %0d code %0d, the reference costs give %0d code %0d",
+        group_q,
+        bp_front_dec.use_bp,
+        bp_front_dec.vector_code,
+        reference_q.use_bp,
+        reference_q.vector_code
+    );
+
+  off_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    bp_front_dec_valid && !considered_q |-> !bp_front_dec.use_bp)
+  else $error("BP used while disabled or in a subsampled format");
+
+  known_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !$isunknown(
+      bp_front_dec_valid
+  ))
+  else $error("BP decision valid unknown out of reset");
+
+  // COVERAGE
+  use_bp_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    bp_front_dec_valid && bp_front_dec.use_bp);
+
+  longest_vector_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    bp_front_dec_valid && bp_front_dec.use_bp && int'(bp_front_dec.vector_code) == MaxBpCode);
+
+  shortest_vector_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    bp_front_dec_valid && bp_front_dec.use_bp && bp_front_dec.vector_code == '0);
+
+endmodule
+
+bind udc_pred_bp udc_pred_bp_chk u_pred_bp_chk (.*);
