@@ -54,11 +54,6 @@ module udc_slice_core
   logic                                                          ich_pred_cand_valid;
   udc_ich_cand_t                                                 ich_pred_cand;
 
-  // Block prediction is not built yet, so the loop never sees a BP decision.
-  udc_bp_dec_t                                                   bp_pred_dec;
-
-  assign bp_pred_dec = '0;
-
   udc_lbuf u_lbuf (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -105,8 +100,6 @@ module udc_slice_core
       .rc_pred_qp           (rc_pred_qp),
       .ich_pred_cand_valid  (ich_pred_cand_valid),
       .ich_pred_cand        (ich_pred_cand),
-      .bp_pred_dec_valid    (1'b0),
-      .bp_pred_dec          (bp_pred_dec),
       .pred_rc_size_valid   (pred_rc_size_valid),
       .pred_rc_size         (pred_rc_size),
       .pred_rc_size_tag     (pred_rc_size_tag),
