@@ -214,8 +214,13 @@ if [[ ${#ordered[@]} -gt 0 ]]; then
     line="$size $pix_fmt $graph"
     width=${size%x*}
     height=${size#*x}
+    case $pix_fmt in
+      yuv422p16le) bytes=$((width * height * 4)) ;;
+      yuv420p16le) bytes=$((width * height * 2 + 4 * (width / 2) * ((height + 1) / 2))) ;;
+      *) bytes=$((width * height * 6)) ;;
+    esac
     if [[ -f $out && -f $out.line && "$(cat "$out.line")" == "$line" ]] &&
-      [[ $(stat -c %s "$out") -eq $((width * height * 6)) ]]; then
+      [[ $(stat -c %s "$out") -eq $bytes ]]; then
       continue
     fi
     rm -f "$out" "$out.line"
@@ -226,7 +231,7 @@ if [[ ${#ordered[@]} -gt 0 ]]; then
       rm -f "$out"
       continue
     fi
-    if [[ $(stat -c %s "$out") -ne $((width * height * 6)) ]]; then
+    if [[ $(stat -c %s "$out") -ne $bytes ]]; then
       echo "test: frame $name has the wrong size"
       frame_errors=$((frame_errors + 1))
       rm -f "$out"

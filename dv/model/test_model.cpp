@@ -210,10 +210,23 @@ void test_derived() {
        },
        udc::Status::ForcedSize},
       {"code9_gap", [](udc::Config& c) { c.gap = 2000; }, udc::Status::Latency},
-      {"code11_ich", [](udc::Config& c) { c.ich_en = true; }, udc::Status::Unsupported},
-      {"code11_bp", [](udc::Config& c) { c.bp_en = true; }, udc::Status::Unsupported},
-      {"code11_422", [](udc::Config& c) { c.ycbcr = true; c.chroma = udc::kChroma422; }, udc::Status::Unsupported},
-      {"code11_420", [](udc::Config& c) { c.ycbcr = true; c.chroma = udc::kChroma420; }, udc::Status::Unsupported},
+      {"code6_ich_422", [](udc::Config& c) { c.ycbcr = true; c.chroma = udc::kChroma422; c.ich_en = true; },
+       udc::Status::Format},
+      {"code6_bp_420", [](udc::Config& c) { c.ycbcr = true; c.chroma = udc::kChroma420; c.bp_en = true; },
+       udc::Status::Format},
+      {"code6_tools_before_code7",
+       [](udc::Config& c) {
+         c.ycbcr = true;
+         c.chroma = udc::kChroma420;
+         c.ich_en = true;
+         c.bp_en = true;
+         c.bpp16 = 20;
+       },
+       udc::Status::Format},
+      {"code0_ich", [](udc::Config& c) { c.ich_en = true; }, udc::Status::Ok},
+      {"code0_bp_ich", [](udc::Config& c) { c.bp_en = true; c.ich_en = true; }, udc::Status::Ok},
+      {"code0_422", [](udc::Config& c) { c.ycbcr = true; c.chroma = udc::kChroma422; }, udc::Status::Ok},
+      {"code0_420", [](udc::Config& c) { c.ycbcr = true; c.chroma = udc::kChroma420; }, udc::Status::Ok},
       {"code0_ycbcr444", [](udc::Config& c) { c.ycbcr = true; }, udc::Status::Ok},
   };
   for (const Case& cs : cases) {
@@ -454,6 +467,7 @@ void test_round_trips() {
   for (int bpc : {8, 10, 12}) {
     for (const Fmt& f : formats) {
       for (int tools = 0; tools < 2; ++tools) {
+        if (tools && f.chroma != udc::kChroma444) continue;
         for (Content content : contents) {
           for (int L : {16, 20, 1024}) {
             const int rows = L == 1024 ? 1 : 2;
@@ -551,8 +565,11 @@ void test_round_trips() {
     cfg.ich_en = variant != 2;
     cfg.bp_en = variant != 2;
     if (variant == 1) {
+      // BP_EN with 4:2:2 is code 6, so the reading only matters to an older set
       cfg.chroma = udc::kChroma422;
       cfg.ycbcr = true;
+      cfg.ich_en = false;
+      cfg.bp_en = false;
     }
     round_trip("reading_" + std::to_string(variant) + "_" + cfg_name(cfg, Content::Mixed), cfg, Content::Mixed,
                seed++, nullptr, read);
@@ -588,8 +605,8 @@ void test_random_configs() {
     cfg.chroma = static_cast<int>(rng() % 3);
     cfg.ycbcr = cfg.chroma != udc::kChroma444 || rng() % 2;
     cfg.bpp16 = udc::kMinBpp16 + static_cast<int>(rng() % 97);
-    cfg.ich_en = rng() % 2;
-    cfg.bp_en = rng() % 2;
+    cfg.ich_en = cfg.chroma == udc::kChroma444 && rng() % 2;
+    cfg.bp_en = cfg.chroma == udc::kChroma444 && rng() % 2;
     cfg.gap = rng() % 4 == 0 ? static_cast<int>(rng() % 8) : 0;
     cfg.flat_qp = static_cast<int>(rng() % 8);
     cfg.first_line_offset = static_cast<int>(rng() % 9) - 4;

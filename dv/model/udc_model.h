@@ -95,13 +95,14 @@ struct Config {
                                                  144, 160, 176, 192, 208, 224, 240};
 };
 
-// Formats and tools the implementation under test supports (status code 11).
+// Formats and tools a unit bench supports. Code 11 is reserved, so a
+// derivation raises it only for a bench that clears one of these.
 struct ImplSupports {
   bool chroma444 = true;
-  bool chroma422 = false;
-  bool chroma420 = false;
-  bool ich = false;
-  bool bp = false;
+  bool chroma422 = true;
+  bool chroma420 = true;
+  bool ich = true;
+  bool bp = true;
   static ImplSupports all() { return ImplSupports{true, true, true, true, true}; }
 };
 
@@ -148,7 +149,7 @@ struct Derived {
   Readings read;
 };
 
-// Full derivation with validation; code 11 from impl.
+// Full derivation with validation
 Status derive(const Config& cfg, Derived& drv, const ImplSupports& impl = ImplSupports{},
               const Readings& read = Readings{});
 

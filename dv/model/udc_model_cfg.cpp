@@ -33,6 +33,7 @@ Status check_programmed(const Config& cfg) {
   if (cfg.bpc != 8 && cfg.bpc != 10 && cfg.bpc != 12) return Status::Bpc;
   if (cfg.chroma < kChroma444 || cfg.chroma > kChroma420) return Status::Format;
   if (!cfg.ycbcr && cfg.chroma != kChroma444) return Status::Format;
+  if (cfg.chroma != kChroma444 && (cfg.ich_en || cfg.bp_en)) return Status::Format;
   if (cfg.bpp16 < kMinBpp16 || cfg.bpp16 > kMaxBpp16) return Status::Bpp;
   return Status::Ok;
 }

@@ -32,7 +32,8 @@ Configuration keys (interface register fields, reset values by default):
   bpc chroma (444|422|420 or 0..3) ycbcr (0|1) bpp16 bpp (bits per pixel, e.g. 8.5)
   gap ich bp enable flat_qp first_line_offset flat_threshold
   qp_table (16 values separated by ':') thresh (15 values separated by ':')
-  impl (supported set for status 11: all, or a ':' list of 444 422 420 ich bp; default 444)
+  impl (formats and tools of a unit bench, a ':' list of 444 422 420 ich bp, or all; default all;
+        code 11 is reserved and raised only for a set that leaves one of them out)
   read_bp_vector_first read_max_se_bp_programmed read_smin_actual read_sadmap_group_left (0|1)
 
 Exit status: 0 ok, 1 usage or file error, 2 invalid configuration or stream,

@@ -80,10 +80,24 @@ void apply_table(udc::Config& cfg, const std::string& table) {
   cfg.qp_table.fill(value);
 }
 
+std::vector<udc::Mode> mode_list(const std::string& list) {
+  std::vector<udc::Mode> modes;
+  for (const std::string& name : split(list, ',')) {
+    if (name == "map") modes.push_back(udc::Mode::Map);
+    else if (name == "bp") modes.push_back(udc::Mode::Bp);
+    else if (name == "mid") modes.push_back(udc::Mode::Mid);
+    else if (name == "ich") modes.push_back(udc::Mode::Ich);
+    else throw std::runtime_error("unknown mode " + name);
+  }
+  return modes;
+}
+
 struct Parser {
   CaseSpec spec;
   udc::Config current;
   bool pending_commit = true;
+  bool have_template = false;
+  RunSpec point_template;
   const std::vector<std::string>& corpus;
 
   explicit Parser(const std::vector<std::string>& names) : corpus(names) {}
@@ -125,6 +139,7 @@ struct Parser {
     if (cmd == "run") {
       start_run(w.size() > 1 ? w[1] : "");
       current = udc::Config{};
+      have_template = false;
     } else if (cmd == "config") {
       for (const auto& kv : key_values(w, 1)) apply_config_key(current, kv.first, kv.second);
       pending_commit = true;
@@ -199,6 +214,8 @@ struct Parser {
       for (size_t i = 1; i < w.size(); ++i) {
         if (w[i] == "latency") run().check_latency = true;
         else if (w[i] == "start_hold") run().check_start_hold = true;
+        else if (w[i] == "timeline") run().check_timeline = true;
+        else if (w[i].rfind("hold_reference=", 0) == 0) run().hold_reference = w[i].substr(15);
         else throw std::runtime_error("unknown check " + w[i]);
       }
     } else if (cmd == "measure") {
@@ -206,6 +223,7 @@ struct Parser {
         if (w[i] == "stall") run().measure_stall = true;
         else if (w[i] == "timeline") run().measure_timeline = true;
         else if (w[i] == "psnr") run().measure_psnr = true;
+        else if (w[i].rfind("target=", 0) == 0) run().psnr_target = std::stod(w[i].substr(7));
         else throw std::runtime_error("unknown measurement " + w[i]);
       }
     } else if (cmd == "expect") {
@@ -213,8 +231,11 @@ struct Parser {
       if (kv.count("irq")) run().irq_required |= irq_bits(kv["irq"]);
       if (kv.count("allow")) run().irq_allowed |= irq_bits(kv["allow"]);
       if (kv.count("stall")) run().expect_stall = to_int(kv["stall"]);
+      if (kv.count("modes")) run().require_modes = mode_list(kv["modes"]);
     } else if (cmd == "sweep") {
       sweep(key_values(w, 1));
+    } else if (cmd == "point") {
+      point(w.at(1), key_values(w, 2));
     } else if (cmd == "procedure") {
       spec.procedure = w.at(1);
       for (const auto& kv : key_values(w, 2)) spec.args[kv.first] = kv.second;
@@ -234,6 +255,32 @@ struct Parser {
     } else {
       throw std::runtime_error("unknown case command " + cmd);
     }
+  }
+
+  // One single-frame run of the template (the run before the first point)
+  // with its own image, configuration keys and required modes
+  void point(const std::string& label, KeyValues kv) {
+    if (!have_template) {
+      point_template = run();
+      spec.runs.pop_back();
+      have_template = true;
+    }
+    RunSpec r = point_template;
+    r.label = label;
+    r.frames.clear();
+    udc::Config cfg = current;
+    for (const auto& item : kv) {
+      if (item.first == "image") continue;
+      if (item.first == "modes") r.require_modes = mode_list(item.second);
+      else apply_config_key(cfg, item.first, item.second);
+    }
+    r.configs.assign(1, cfg);
+    FrameSpec f;
+    f.image = kv.at("image");
+    f.cfg = 0;
+    f.commit_before = true;
+    r.frames.push_back(f);
+    spec.runs.push_back(r);
   }
 
   // One run per image and table level, each a single frame of the current run
@@ -337,7 +384,10 @@ RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names) 
       udc::Config c;
       const int bpcs[3] = {8, 10, 12};
       c.bpc = bpcs[pick(0, 2)];
-      c.ycbcr = chance(0.3);
+      c.ycbcr = chance(0.4);
+      c.chroma = c.ycbcr ? pick(0, 2) : udc::kChroma444;
+      c.ich_en = c.chroma == udc::kChroma444 && chance(0.5);
+      c.bp_en = c.chroma == udc::kChroma444 && chance(0.5);
       const int m = pick(1, 4);
       c.slice_width = 4 * pick(4, 256 / m);
       c.pic_width = m * c.slice_width;

@@ -51,9 +51,13 @@ struct RunSpec {
   SinkPattern sink;
   bool check_latency = false;
   bool check_start_hold = false;  // exact hold cycle of a start of frame after a larger D
+  bool check_timeline = false;    // the case's runs share one D and one output timeline
+  std::vector<udc::Mode> require_modes;  // modes the decoded groups must contain
+  std::string hold_reference;     // run whose start of frame shows the end of the padding
   bool measure_stall = false;
   bool measure_timeline = false;
   bool measure_psnr = false;
+  double psnr_target = 0;  // dB, 0 when the run has no target
   uint32_t irq_required = 0;
   uint32_t irq_allowed = 0;  // may be set beyond the defaults
   long expect_stall = -1;    // stall cycles the run must show

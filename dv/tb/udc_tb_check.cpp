@@ -162,15 +162,15 @@ std::string locate_byte(const udc::Config& cfg, const udc::Derived& drv, const u
 
 // PSNR
 bool ffmpeg_psnr(const CheckOptions& opt, const std::string& stem, const udc::Picture& a, const udc::Picture& b,
-                 int bpc, bool yuv, double& psnr, std::string& error) {
+                 const udc::Config& cfg, double& psnr, std::string& error) {
   const std::string fa = opt.out_dir + "/" + stem + "_dec.raw";
   const std::string fb = opt.out_dir + "/" + stem + "_src.raw";
   const std::string stats = opt.out_dir + "/" + stem + "_psnr.txt";
-  if (!write_planar(fa, a, bpc, yuv) || !write_planar(fb, b, bpc, yuv)) {
+  if (!write_planar(fa, a, cfg) || !write_planar(fb, b, cfg)) {
     error = "cannot write the PSNR frames";
     return false;
   }
-  const std::string fmt = planar_format(bpc, yuv);
+  const std::string fmt = planar_format(cfg);
   const std::string size = std::to_string(a.width) + "x" + std::to_string(a.height);
   const std::string cmd = opt.ffmpeg + " -nostdin -v error -f rawvideo -pix_fmt " + fmt + " -s " + size + " -i " + fa +
                           " -f rawvideo -pix_fmt " + fmt + " -s " + size + " -i " + fb +
@@ -275,6 +275,7 @@ void check_output(const std::vector<ExpectedFrame>& expected, const std::vector<
 
       const udc::CodedPicture src = udc::to_coded(e.cfg, e.picture);
       long rec_bad = 0;
+      long comp_bad = 0;
       long tag_bad = 0;
       long rc_bad = 0;
       long bound_bad = 0;
@@ -285,6 +286,7 @@ void check_output(const std::vector<ExpectedFrame>& expected, const std::vector<
           const int k = tr.tag.group;
           const std::string where = tag + at_group(s.row, s.col, l, k);
           ++rep.groups_checked;
+          ++rep.modes[static_cast<size_t>(tr.mode)];
 
           // check 2: rate control state at every group
           if (tr.C > tr.cap || tr.C < tr.R_K) {
@@ -308,6 +310,15 @@ void check_output(const std::vector<ExpectedFrame>& expected, const std::vector<
               os << where << ": reconstruction tag line " << g.line << " group " << g.group << " last_pix "
                  << g.last_pix << " flags f" << g.frame_first << g.frame_last << " s" << g.slice_first << g.slice_last
                  << " l" << g.line_first << g.line_last << g.first_line << " at cycle " << g.cycle;
+              rep.fail(os.str());
+            }
+            int present_mask = 0;
+            for (int c = 0; c < udc::kNumComp; ++c)
+              if (tr.present[static_cast<size_t>(c)]) present_mask |= 1 << c;
+            if (g.comp != present_mask && comp_bad++ == 0) {
+              std::ostringstream os;
+              os << where << ": RTL writes back components " << hex(static_cast<uint32_t>(g.comp))
+                 << ", the group codes " << hex(static_cast<uint32_t>(present_mask)) << " (cycle " << g.cycle << ")";
               rep.fail(os.str());
             }
             bool same = true;
@@ -375,6 +386,7 @@ void check_output(const std::vector<ExpectedFrame>& expected, const std::vector<
       }
       if (rec_bad > 1) rep.fail(tag + std::to_string(rec_bad) + " groups with a reconstruction mismatch");
       if (tag_bad > 1) rep.fail(tag + std::to_string(tag_bad) + " groups with a wrong reconstruction tag");
+      if (comp_bad > 1) rep.fail(tag + std::to_string(comp_bad) + " groups with a wrong write-back component mask");
 
       // latency of every group against its deadline
       if (opt.measure_latency && e.latency > 0) {
@@ -413,16 +425,21 @@ void check_output(const std::vector<ExpectedFrame>& expected, const std::vector<
       rep.latency_d.push_back(e.latency);
 
       // PSNR of the decoded RTL bits against the source
-      if (opt.measure_psnr && e.cfg.chroma == udc::kChroma444) {
+      if (opt.measure_psnr) {
         PsnrFigure fig;
         fig.image = e.image;
         fig.bpc = e.cfg.bpc;
         fig.bpp16 = e.cfg.bpp16;
+        fig.format = std::string(e.cfg.chroma == udc::kChroma422   ? "4:2:2"
+                                 : e.cfg.chroma == udc::kChroma420 ? "4:2:0"
+                                                                   : "4:4:4") +
+                     (e.cfg.ycbcr ? " YCbCr" : " RGB");
+        fig.target = opt.psnr_target;
         std::string error;
         std::string stem = opt.tag + "_" + std::to_string(e.index) + "_" + e.image;
         std::replace(stem.begin(), stem.end(), '/', '_');
         std::replace(stem.begin(), stem.end(), ' ', '_');
-        if (!ffmpeg_psnr(opt, stem, dec.out, e.picture, e.cfg.bpc, e.cfg.ycbcr, fig.psnr, error))
+        if (!ffmpeg_psnr(opt, stem, dec.out, e.picture, e.cfg, fig.psnr, error))
           rep.fail(tag + error);
         else
           rep.psnr.push_back(fig);

@@ -23,6 +23,7 @@ struct CheckOptions {
   bool check_latency = false;
   bool measure_latency = false;
   bool measure_psnr = false;
+  double psnr_target = 0;
   udc::ImplSupports impl;
   std::string out_dir;
   std::string ffmpeg = "ffmpeg";
@@ -43,6 +44,6 @@ std::string locate_byte(const udc::Config& cfg, const udc::Derived& drv, const u
 
 // PSNR of two pictures through ffmpeg, infinity when equal; false when ffmpeg fails
 bool ffmpeg_psnr(const CheckOptions& opt, const std::string& stem, const udc::Picture& a, const udc::Picture& b,
-                 int bpc, bool yuv, double& psnr, std::string& error);
+                 const udc::Config& cfg, double& psnr, std::string& error);
 
 }  // namespace udc_tb

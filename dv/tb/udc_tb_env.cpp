@@ -258,6 +258,7 @@ void Env::sample() {
       g.group = static_cast<int>(field(top_->obs_rec_group, kGroupBits * c, kGroupBits));
       g.line = static_cast<int>(field(top_->obs_rec_line, kLineBits * c, kLineBits));
       g.last_pix = static_cast<int>(field(top_->obs_rec_last_pix, 2 * c, 2));
+      g.comp = static_cast<int>(field(top_->obs_rec_comp, udc::kNumComp * c, udc::kNumComp));
       for (int j = 0; j < 3; ++j)
         for (int comp = 0; comp < udc::kNumComp; ++comp)
           g.pix[j][comp] = static_cast<int>(

@@ -122,6 +122,7 @@ struct RecGroup {
   int group = 0;
   int line = 0;
   int last_pix = 0;
+  int comp = 7;                     // components written back
   std::array<udc::Pixel, 3> pix{};  // [j][c]
 };
 

@@ -1,5 +1,6 @@
 #include "udc_tb_frames.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <fstream>
 #include <sstream>
@@ -44,7 +45,8 @@ const Image& Corpus::image(const std::string& name) {
   img.height = e.height;
   const size_t count = static_cast<size_t>(e.width) * e.height * 3;
   img.sample.assign(count, 0);
-  std::vector<uint8_t> raw(count * 2);
+  std::vector<uint8_t> raw(frame_bytes(e.pix_fmt, e.width, e.height));
+  if (raw.empty()) throw std::runtime_error("corpus entry " + name + " has an unsupported pixel format " + e.pix_fmt);
   const std::string path = dir_ + "/" + name + ".raw";
   std::ifstream f(path, std::ios::binary);
   if (!f || !f.read(reinterpret_cast<char*>(raw.data()), static_cast<std::streamsize>(raw.size())))
@@ -58,7 +60,21 @@ const Image& Corpus::image(const std::string& name) {
     for (size_t p = 0; p < plane; ++p)
       for (int c = 0; c < 3; ++c) img.sample[p * 3 + c] = word(c * plane + p);
   } else {
-    throw std::runtime_error("corpus entry " + name + " has an unsupported pixel format " + e.pix_fmt);
+    // Chroma planes are spread over the pixels they cover; the picture's
+    // line and slot rules then pick the samples the block reads.
+    img.yuv = true;
+    const int shift_y = e.pix_fmt == "yuv420p16le" ? 1 : 0;
+    const size_t plane = static_cast<size_t>(e.width) * e.height;
+    const size_t chroma_width = static_cast<size_t>(e.width) / 2;
+    const size_t chroma_plane = chroma_width * static_cast<size_t>((e.height + shift_y) >> shift_y);
+    for (int y = 0; y < e.height; ++y)
+      for (int x = 0; x < e.width; ++x) {
+        const size_t p = static_cast<size_t>(y) * e.width + x;
+        const size_t q = static_cast<size_t>(y >> shift_y) * chroma_width + x / 2;
+        img.sample[p * 3] = word(p);
+        img.sample[p * 3 + 1] = word(plane + q);
+        img.sample[p * 3 + 2] = word(plane + chroma_plane + q);
+      }
   }
   return cache_[name] = img;
 }
@@ -81,26 +97,50 @@ udc::Picture padded_picture(const udc::Config& cfg, const udc::Picture& pic, int
   return udc::pad_from(cfg, pic, line, x);
 }
 
-std::string planar_format(int bpc, bool yuv) {
-  std::string base = yuv ? "yuv444p" : "gbrp";
-  if (bpc == 8) return base;
-  return base + std::to_string(bpc) + "le";
+size_t frame_bytes(const std::string& pix_fmt, int width, int height) {
+  const size_t luma = static_cast<size_t>(width) * height * 2;
+  if (pix_fmt == "rgb48le" || pix_fmt == "yuv444p16le") return 3 * luma;
+  if (pix_fmt == "yuv422p16le") return 2 * luma;
+  if (pix_fmt == "yuv420p16le") return luma + 2 * static_cast<size_t>(width / 2) * ((height + 1) / 2) * 2;
+  return 0;
 }
 
-bool write_planar(const std::string& path, const udc::Picture& pic, int bpc, bool yuv) {
+std::string planar_format(const udc::Config& cfg) {
+  std::string base = !cfg.ycbcr                        ? "gbrp"
+                     : cfg.chroma == udc::kChroma422 ? "yuv422p"
+                     : cfg.chroma == udc::kChroma420 ? "yuv420p"
+                                                     : "yuv444p";
+  if (cfg.bpc == 8) return base;
+  return base + std::to_string(cfg.bpc) + "le";
+}
+
+// 4:2:0 chroma row r comes from picture line 2r (Cb) and 2r + 1 (Cr), and
+// from line 2r for both when that is the last line of an odd count.
+bool write_planar(const std::string& path, const udc::Picture& pic, const udc::Config& cfg) {
   std::ofstream f(path, std::ios::binary);
   if (!f) return false;
-  // gbrp keeps its planes in the order G, B, R
-  const int order_rgb[3] = {1, 2, 0};
-  const int order_yuv[3] = {0, 1, 2};
-  const int* order = yuv ? order_yuv : order_rgb;
   std::vector<uint8_t> out;
-  for (int p = 0; p < 3; ++p) {
+  auto put = [&](uint16_t v) {
+    out.push_back(static_cast<uint8_t>(v & 0xff));
+    if (cfg.bpc > 8) out.push_back(static_cast<uint8_t>(v >> 8));
+  };
+  if (!cfg.ycbcr || cfg.chroma == udc::kChroma444) {
+    // gbrp keeps its planes in the order G, B, R
+    const int order_rgb[3] = {1, 2, 0};
+    const int order_yuv[3] = {0, 1, 2};
+    const int* order = cfg.ycbcr ? order_yuv : order_rgb;
+    for (int p = 0; p < 3; ++p)
+      for (int y = 0; y < pic.height; ++y)
+        for (int x = 0; x < pic.width; ++x) put(pic.at(x, y, order[p]));
+  } else {
     for (int y = 0; y < pic.height; ++y)
-      for (int x = 0; x < pic.width; ++x) {
-        const uint16_t v = pic.at(x, y, order[p]);
-        out.push_back(static_cast<uint8_t>(v & 0xff));
-        if (bpc > 8) out.push_back(static_cast<uint8_t>(v >> 8));
+      for (int x = 0; x < pic.width; ++x) put(pic.at(x, y, 0));
+    const bool half_height = cfg.chroma == udc::kChroma420;
+    const int rows = half_height ? (pic.height + 1) / 2 : pic.height;
+    for (int c = 1; c < 3; ++c)
+      for (int r = 0; r < rows; ++r) {
+        const int y = half_height ? std::min(2 * r + c - 1, pic.height - 1) : r;
+        for (int x = 0; x < pic.width; x += 2) put(pic.at(x, y, c));
       }
   }
   f.write(reinterpret_cast<const char*>(out.data()), static_cast<std::streamsize>(out.size()));

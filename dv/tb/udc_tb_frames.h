@@ -45,8 +45,11 @@ udc::Picture make_picture(const Image& image, int width, int height, int bpc);
 // Padded picture of a frame whose input ended at (line, x)
 udc::Picture padded_picture(const udc::Config& cfg, const udc::Picture& pic, int line, int x);
 
-// Planar raw file for ffmpeg (gbrp or yuv444p at bpc bits)
-bool write_planar(const std::string& path, const udc::Picture& pic, int bpc, bool yuv);
-std::string planar_format(int bpc, bool yuv);
+// Planar raw file for ffmpeg in the format of the set (gbrp or yuv4xxp at bpc bits)
+bool write_planar(const std::string& path, const udc::Picture& pic, const udc::Config& cfg);
+std::string planar_format(const udc::Config& cfg);
+
+// Size of a generated corpus frame, 0 for a pixel format the corpus does not use
+size_t frame_bytes(const std::string& pix_fmt, int width, int height);
 
 }  // namespace udc_tb

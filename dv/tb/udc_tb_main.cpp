@@ -1,5 +1,8 @@
+#include <algorithm>
+#include <climits>
 #include <cmath>
 #include <cstdio>
+#include <map>
 #include <cstring>
 #include <set>
 #include <sstream>
@@ -21,6 +24,55 @@ std::string fixed(double value, int digits) {
   char text[32];
   std::snprintf(text, sizeof text, "%.*f", digits, value);
   return text;
+}
+
+std::string mode_counts(const std::array<long, 4>& modes) {
+  std::ostringstream os;
+  os << "ich " << modes[static_cast<size_t>(udc::Mode::Ich)] << " bp " << modes[static_cast<size_t>(udc::Mode::Bp)]
+     << " map " << modes[static_cast<size_t>(udc::Mode::Map)] << " mid " << modes[static_cast<size_t>(udc::Mode::Mid)];
+  return os.str();
+}
+
+// START HOLD AFTER A FRAMING ERROR
+// The padding of a broken frame ends inside the block. The reference run codes
+// the same broken frame and then a frame under a set of equal D, whose start
+// of frame is taken in the cycle after the padding is in, so the padding's
+// last cycle is one before that. A frame under a smaller D must be taken
+// exactly D_prev - D cycles after it, as after a last input beat.
+void check_hold_after_error(const std::vector<udc_tb::RunSpec>& runs, std::vector<udc_tb::RunReport>& reports) {
+  for (size_t i = 0; i < runs.size() && i < reports.size(); ++i) {
+    if (runs[i].hold_reference.empty()) continue;
+    udc_tb::RunReport& rep = reports[i];
+    const udc_tb::RunReport* ref = nullptr;
+    for (const udc_tb::RunReport& r : reports)
+      if (r.label == runs[i].hold_reference) ref = &r;
+    if (!ref || ref->start_accept.size() < 2 || rep.start_accept.size() < 2 || ref->frame_d.size() < 2 ||
+        rep.frame_d.size() < 2) {
+      rep.fail("hold after a framing error: reference run " + runs[i].hold_reference + " has no two frames");
+      continue;
+    }
+    const long ref_wait = ref->start_accept[1] - ref->start_accept[0];
+    if (ref->frame_d[1] < ref->frame_d[0] || ref->start_offer[1] < 0 || ref->start_offer[1] >= ref->start_accept[1]) {
+      rep.fail("hold after a framing error: the reference start of frame did not wait for the padding (D " +
+               std::to_string(ref->frame_d[0]) + " -> " + std::to_string(ref->frame_d[1]) + ", offered at " +
+               std::to_string(ref->start_offer[1]) + ", taken at " + std::to_string(ref->start_accept[1]) + ")");
+      continue;
+    }
+    const long hold = rep.frame_d[0] - rep.frame_d[1];
+    const long padding_end = rep.start_accept[0] + ref_wait - 1;
+    const long expect = padding_end + std::max(1L, hold);
+    std::ostringstream os;
+    os << "hold after a framing error: D " << rep.frame_d[0] << " -> " << rep.frame_d[1] << ", padding in by cycle "
+       << padding_end << " (reference " << runs[i].hold_reference << "), start of frame offered at "
+       << rep.start_offer[1] << ", taken at " << rep.start_accept[1] << ", expected exactly " << expect;
+    std::string verdict = "pass";
+    if (hold <= 0 || rep.start_offer[1] < 0 || rep.start_offer[1] > expect)
+      verdict = "the run does not test the hold";
+    else if (rep.start_accept[1] != expect)
+      verdict = "FAIL";
+    if (verdict != "pass") rep.fail(os.str() + (verdict == "FAIL" ? "" : ": " + verdict));
+    std::printf("run '%s': %s: %s\n", rep.label.c_str(), os.str().c_str(), verdict.c_str());
+  }
 }
 
 // HARNESS SELF-CHECK
@@ -89,6 +141,9 @@ bool selfcheck(udc_tb::Corpus& corpus, const udc_tb::Settings& settings) {
           g.last_pix = tr.tag.last_pix;
           for (int j = 0; j < 3; ++j)
             for (int c = 0; c < 3; ++c) g.pix[static_cast<size_t>(j)][static_cast<size_t>(c)] = tr.rec[c][j];
+          g.comp = 0;
+          for (int c = 0; c < 3; ++c)
+            if (tr.present[static_cast<size_t>(c)]) g.comp |= 1 << c;
           rec[static_cast<size_t>(slice.col)].push_back(g);
         }
       }
@@ -174,12 +229,14 @@ int main(int argc, char** argv) {
       for (const udc_tb::RunSpec& run : spec.runs) {
         reports.push_back(udc_tb::execute_run(run, settings, corpus, run_seed++));
         const udc_tb::RunReport& r = reports.back();
-        std::printf("run '%s': %s, %d frames, %ld groups, %ld cycles\n", r.label.c_str(),
-                    r.pass() ? "pass" : "FAIL", r.frames_checked, r.groups_checked, r.cycles);
+        std::printf("run '%s': %s, %d frames, %ld groups (%s), %ld cycles\n", r.label.c_str(),
+                    r.pass() ? "pass" : "FAIL", r.frames_checked, r.groups_checked, mode_counts(r.modes).c_str(),
+                    r.cycles);
         for (const std::string& f : r.failures) std::printf("  fail: %s\n", f.c_str());
         for (const std::string& n : r.notes) std::printf("  note: %s\n", n.c_str());
         std::fflush(stdout);
       }
+      check_hold_after_error(spec.runs, reports);
     }
   } catch (const std::exception& err) {
     udc_tb::RunReport r;
@@ -202,6 +259,7 @@ int main(int argc, char** argv) {
   std::string first_diff;
   std::set<uint64_t> timelines;
   std::set<int> dvalues;
+  std::array<long, 4> modes{};
   std::vector<udc_tb::PsnrFigure> psnr;
   for (const udc_tb::RunReport& r : reports) {
     pass = pass && r.pass();
@@ -217,19 +275,33 @@ int main(int argc, char** argv) {
     if (first_diff.empty()) first_diff = r.model_first_diff;
     timelines.insert(r.timeline_hash);
     for (int d : r.latency_d) dvalues.insert(d);
+    for (size_t m = 0; m < modes.size(); ++m) modes[m] += r.modes[m];
     psnr.insert(psnr.end(), r.psnr.begin(), r.psnr.end());
+  }
+  bool check_timeline = false;
+  for (const udc_tb::RunSpec& run : spec.runs) check_timeline = check_timeline || run.check_timeline;
+  std::string timeline_failure;
+  if (check_timeline && (timelines.size() != 1 || dvalues.size() != 1)) {
+    timeline_failure = std::to_string(timelines.size()) + " distinct output timelines and " +
+                       std::to_string(dvalues.size()) + " distinct D over " + std::to_string(reports.size()) +
+                       " runs, expected one of each";
+    pass = false;
   }
 
   std::ostringstream line;
   line << "RESULT " << name << " " << (pass ? "PASS" : "FAIL");
   if (spec.procedure.empty()) {
     line << " frames=" << frames << " groups=" << groups << " model=" << match << "/" << (match + differ);
+    line << " ich=" << modes[static_cast<size_t>(udc::Mode::Ich)] << " bp=" << modes[static_cast<size_t>(udc::Mode::Bp)]
+         << " map=" << modes[static_cast<size_t>(udc::Mode::Map)] << " mid=" << modes[static_cast<size_t>(udc::Mode::Mid)];
     if (latency_groups) line << " late=" << late << "/" << latency_groups << " slack=" << min_slack;
     line << " stall=" << stall;
   } else {
     line << " steps=" << reports.size();
   }
-  if (!pass) {
+  if (!timeline_failure.empty()) {
+    line << " first: " << timeline_failure;
+  } else if (!pass) {
     for (const udc_tb::RunReport& r : reports)
       if (!r.failures.empty()) {
         line << " first: [" << r.label << "] " << r.failures.front();
@@ -252,7 +324,7 @@ int main(int argc, char** argv) {
   if (latency_groups)
     std::printf("MEASURE %s groups on time %ld of %ld, least slack %ld cycles, longest group latency %ld cycles, D%s\n",
                 name.c_str(), latency_groups - late, latency_groups, min_slack, max_latency, ds.str().c_str());
-  if (want_timeline) {
+  if (want_timeline || check_timeline) {
     std::printf("MEASURE %s timeline over %zu runs: %zu distinct output timelines, %zu distinct D (target 1 and 1)\n",
                 name.c_str(), reports.size(), timelines.size(), dvalues.size());
     for (const udc_tb::RunSpec& run : spec.runs) {
@@ -264,19 +336,32 @@ int main(int argc, char** argv) {
       break;
     }
   }
-  if (!psnr.empty()) {
+  // PSNR means per format and depth, with the target where the run gives one
+  struct Mean {
     double sum = 0;
     int finite = 0;
-    for (const udc_tb::PsnrFigure& p : psnr) {
-      if (!std::isinf(p.psnr)) {
-        sum += p.psnr;
-        ++finite;
-      }
-      std::printf("MEASURE %s psnr %s %d-bit %s bpp: %s dB%s\n", name.c_str(), p.image.c_str(), p.bpc,
-                  fixed(p.bpp16 / 16.0, 2).c_str(), fixed(p.psnr, 2).c_str(), p.psnr < 40.0 ? " (below 40)" : "");
+    int frames = 0;
+    double target = 0;
+  };
+  std::map<std::string, Mean> means;
+  for (const udc_tb::PsnrFigure& p : psnr) {
+    const bool below = p.target > 0 && p.psnr < p.target;
+    std::printf("MEASURE %s psnr %s %s %d-bit %s bpp: %s dB%s\n", name.c_str(), p.image.c_str(), p.format.c_str(),
+                p.bpc, fixed(p.bpp16 / 16.0, 2).c_str(), fixed(p.psnr, 2).c_str(),
+                below ? (" (below " + fixed(p.target, 0) + ")").c_str() : "");
+    Mean& m = means[p.format + " " + std::to_string(p.bpc) + "-bit " + fixed(p.bpp16 / 16.0, 2) + " bpp"];
+    ++m.frames;
+    m.target = std::max(m.target, p.target);
+    if (!std::isinf(p.psnr)) {
+      m.sum += p.psnr;
+      ++m.finite;
     }
-    std::printf("MEASURE %s psnr mean over %d finite of %zu frames: %s dB (target 40)\n", name.c_str(), finite,
-                psnr.size(), finite ? fixed(sum / finite, 2).c_str() : "inf");
+  }
+  for (const auto& kv : means) {
+    const Mean& m = kv.second;
+    std::printf("MEASURE %s psnr mean %s over %d finite of %d frames: %s dB (%s)\n", name.c_str(), kv.first.c_str(),
+                m.finite, m.frames, m.finite ? fixed(m.sum / m.finite, 2).c_str() : "inf",
+                m.target > 0 ? ("target " + fixed(m.target, 0)).c_str() : "no target");
   }
   return pass ? 0 : 1;
 }

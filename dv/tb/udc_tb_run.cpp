@@ -222,13 +222,16 @@ void Runner::push_frame(int f) {
       beat.gated = beat.user;
       beat.gap_before = idle(b == 0);
       const int sy = std::min(y, cfg.pic_height - 1);
+      const udc::LineCarry carry = udc::line_carry(cfg, sy);
       for (int px = 0; px < kBeatPix; ++px) {
         const int sx = std::min(kBeatPix * b + px, cfg.pic_width - 1);
         for (int c = 0; c < udc::kNumComp; ++c) {
-          // bits above bpc are ignored by the block, so they carry noise
-          const uint32_t noise = static_cast<uint32_t>(rng_()) & upper_mask;
+          // bits above bpc and chroma fields the format does not read carry noise
+          const bool read = c == 0 || cfg.chroma == udc::kChroma444 ||
+                            (px % 2 == 0 && (c == 1 ? carry.cb : carry.cr));
+          const uint32_t noise = static_cast<uint32_t>(rng_()) & (read ? upper_mask : 0xfffu);
           beat.pix[static_cast<size_t>(px)][static_cast<size_t>(c)] =
-              static_cast<int>(p.input.at(sx, sy, c) | noise);
+              static_cast<int>(read ? (p.input.at(sx, sy, c) | noise) : noise);
         }
       }
       env_.push(beat);
@@ -440,11 +443,20 @@ void Runner::finish() {
   opt.check_latency = run_.check_latency;
   opt.measure_latency = run_.check_latency || run_.measure_timeline;
   opt.measure_psnr = run_.measure_psnr;
+  opt.psnr_target = run_.psnr_target;
   opt.impl = settings_.impl;
   opt.out_dir = settings_.out_dir;
   opt.ffmpeg = settings_.ffmpeg;
   opt.tag = run_.label;
   check_output(expected, env_.beats(), env_.rec(), env_.coded(), opt, rep_);
+  for (udc::Mode mode : run_.require_modes)
+    if (rep_.modes[static_cast<size_t>(mode)] == 0)
+      rep_.fail(std::string("no ") + udc::mode_name(mode) + " group was decoded, so the run does not exercise its point");
+  for (size_t f = 0; f < plan_.size(); ++f) {
+    rep_.start_accept.push_back(env_.input_fire_cycle_of(plan_[f].first_index));
+    rep_.start_offer.push_back(env_.input_offer_cycle_of(plan_[f].first_index));
+    rep_.frame_d.push_back(cfg_latency_[static_cast<size_t>(run_.frames[f].cfg)]);
+  }
 
   // timeline of the output, relative to the first input beat of the run
   long origin = -1;
@@ -497,7 +509,8 @@ void Runner::finish() {
 // A frame whose set has a smaller D than the previous frame's starts no earlier
 // than D_prev - D cycles after the previous frame's last input beat. After a
 // framing error the hold counts from the end of the padding, which the ports do
-// not show, so the last beat the broken frame used gives a lower bound only.
+// not show, so here the last beat the broken frame used gives a lower bound and
+// a reference run gives the exact cycle (see the case's hold_reference).
 void Runner::check_start_hold(const std::vector<ExpectedFrame>& expected) {
   for (size_t i = 1; i < expected.size(); ++i) {
     const ExpectedFrame& prev = expected[i - 1];

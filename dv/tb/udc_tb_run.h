@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <climits>
 #include <cstdint>
 #include <string>
@@ -21,7 +22,9 @@ struct PsnrFigure {
   std::string image;
   int bpc = 0;
   int bpp16 = 0;
-  double psnr = 0;  // dB, infinity when lossless
+  std::string format;  // sampling and colour space
+  double target = 0;   // dB, 0 for none
+  double psnr = 0;     // dB, infinity when lossless
 };
 
 struct RunReport {
@@ -30,6 +33,7 @@ struct RunReport {
   std::vector<std::string> notes;
   int frames_checked = 0;
   long groups_checked = 0;
+  std::array<long, 4> modes{};  // decoded groups per udc::Mode
   long cycles = 0;
   long stall_cycles = 0;
   long latency_groups = 0;
@@ -37,6 +41,9 @@ struct RunReport {
   long min_slack = LONG_MAX;
   long max_latency = 0;
   std::vector<int> latency_d;  // D of every coded frame
+  std::vector<long> start_accept;  // cycle each stimulus frame's first beat was taken, -1 never
+  std::vector<long> start_offer;   // cycle it was first offered
+  std::vector<int> frame_d;        // D of the set each stimulus frame was built for, -1 unknown
   uint64_t timeline_hash = 0;
   long timeline_beats = 0;
   std::vector<PsnrFigure> psnr;

@@ -43,6 +43,7 @@ module udc_tb_top
     output logic [NumCores-1:0][GroupW-1:0] obs_rec_group,
     output logic [NumCores-1:0][LineW-1:0] obs_rec_line,
     output logic [NumCores-1:0][1:0] obs_rec_last_pix,
+    output logic [NumCores-1:0][NumComp-1:0] obs_rec_comp,
     output udc_pixel_t [NumCores-1:0][GroupPix-1:0] obs_rec_pix,
     // coded group of every core
     output logic [NumCores-1:0] obs_coded_valid,
@@ -113,6 +114,7 @@ module udc_tb_top
     assign obs_rec_group[core]            = rec_tag.group;
     assign obs_rec_line[core]             = rec_tag.line;
     assign obs_rec_last_pix[core]         = rec_tag.last_pix;
+    assign obs_rec_comp[core]             = u_dut.g_core[core].u_core.pred_lbuf_wr_comp;
 
     assign obs_coded_valid[core]          = u_dut.g_core[core].u_core.pred_ec_group_valid;
     assign obs_coded_slice_first[core]    = coded.tag.slice_first;
