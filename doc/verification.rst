@@ -16,7 +16,10 @@ order, the header and the framing. Its encoder takes the specification's
 encoder decisions, so for the formats the design supports it produces the same
 bytes as the design. Its own self-test (``make -C dv/model test``) recomputes
 predictions, QPs, caps and stuffing with separate code and round-trips every
-format.
+format. Validation follows the specification's order of status codes. ICH or
+BP enabled in 4:2:2 or 4:2:0 gives code 6, and code 11 is reserved, so the
+model never raises it for the top level. Only a unit bench that declares a
+format or tool missing (``ImplSupports``) still gets it.
 
 Top-level testbench
 -------------------
@@ -35,6 +38,21 @@ stalls). Frames come from ffmpeg's lavfi sources listed in
 * every reconstructed sample is within its QP's error bound, and within the RGB
   bound for RGB input.
 
+In 4:2:2 and 4:2:0 the reconstruction is compared for luma and for the chroma
+units the group codes, and the design's write-back component mask
+(``pred_lbuf_wr_comp``) must equal the set of units the decoder found in the
+group. Chroma errors are measured at chroma sample positions. The source puts
+random values into every chroma field the format does not read (odd slots,
+and the other chroma component on a 4:2:0 line that carries one), so a design
+that reads them produces wrong bytes. Subsampled frames are made by ffmpeg in
+``yuv422p16le`` or ``yuv420p16le``, and 4:2:0 chroma row ``r`` feeds Cb on
+picture line ``2r`` and Cr on line ``2r + 1``.
+
+Each run prints its counts of ICH, BP, MAP and midpoint groups, taken from the
+model decoding of the design's bits. A case can require modes (``modes=`` on a
+point or ``expect modes=``), and a run that decodes no group of a required mode
+fails, because it did not exercise what it was written for.
+
 The design's bytes are also compared with the model encoder's. The testbench
 measures input stall cycles, the cycle of every output beat, every group's
 departure against its deadline ``D`` and the PSNR of the model's decoding
@@ -42,10 +60,49 @@ against the source (ffmpeg's psnr filter). The design is built with its bound
 checkers, assertions on and a random initial state. An assertion failure fails
 its test.
 
-Tests are the case files in ``dv/tests/cases`` plus four random seeds and the
-unit tests. ``dv/tests/known_issues.txt`` lists tests that are known to fail,
+Tests are the case files in ``dv/tests/cases`` plus random seeds and the
+unit tests. ``random_1`` to ``random_4`` draw 4:4:4 with the tools off, and
+``random_formats_1`` to ``random_formats_4`` also draw 4:2:2, 4:2:0 and ICH
+and BP in 4:4:4. ``dv/tests/known_issues.txt`` lists tests that are known to fail,
 with a reason. Such a test still runs and is reported, but does not fail the
 run.
+
+Constant latency
+~~~~~~~~~~~~~~~~
+
+The latency sweeps vary one parameter at a time under one set with ICH and BP
+on and count the distinct ``D`` values and output timelines (the cycle, keep
+and last of every output beat, counted from the first input beat). Each sweep
+must show exactly one of each, and every group must leave within ``D``.
+
+======================  =====================================================
+Case                    Parameter and points
+======================  =====================================================
+latency_sweep_content   content: flat, gradients, text, glyphs, periodic,
+                        noise, test pattern
+latency_sweep_qp        QP level: table held at 0, at QPmax / 2, at QPmax
+latency_sweep_hits      history hits: flat, test pattern, text, glyphs, each
+                        with at least one ICH group
+latency_sweep_mode      prediction mode: MAP (flat), BP (periodic), midpoint
+                        (noise), ICH (glyphs), each with a group of its mode
+latency_sweep_420       4:2:0 content with the tools off
+======================  =====================================================
+
+The ``periodic`` frame repeats a hashed pattern at horizontal periods of 5, 9,
+13 and 17 pixels, one per 256-pixel band, so that BP wins over MAP.
+``timeline_sweep`` keeps the same measurement with the tools off.
+
+Start hold after a framing error
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a broken frame the hold of ``D_prev - D`` cycles counts from the end of
+the padding, which the ports do not show. ``frames_smaller_d`` therefore runs
+each broken frame twice. In the reference run it is followed by a frame of
+equal ``D``, whose start of frame is taken in the cycle after the padding is
+in. In the second run it is followed by a frame of smaller ``D``, whose start
+of frame must be taken exactly ``D_prev - D`` cycles after that padding end.
+Both runs share the configuration and input timing up to the broken frame's
+end, so the padding ends in the same cycle.
 
 Unit testbenches
 ----------------
@@ -82,5 +139,8 @@ Not run yet
 * Formal proofs of the occupancy bound and the mux word order at slice width 16
   (``make formal``) are not written.
 * Line and branch coverage (``make coverage``) is not collected.
-* Index colour history, block prediction, 4:2:2 and 4:2:0 are rejected by the
-  design, so only the model and its self-test exercise them.
+* A slice width of 16 cannot be coded in 4:2:0 at any depth or rate, because
+  it fails code 8 (the line budget), so that width is checked in
+  ``cfg_validation`` only.
+* The 4:2:2 and 4:2:0 PSNR figures and the 8- and 12-bit 4:4:4 figures are
+  printed without a target.

@@ -251,7 +251,9 @@ struct Parser {
       spec.seed = static_cast<unsigned>(to_int(w.at(1)));
     } else if (cmd == "random") {
       const int count = w.size() > 1 ? to_int(w[1]) : 1;
-      for (int i = 0; i < count; ++i) spec.runs.push_back(random_run(spec.seed * 7919u + i, corpus));
+      const bool formats = w.size() > 2 && w[2] == "formats";
+      if (w.size() > 2 && !formats) throw std::runtime_error("unknown random option " + w[2]);
+      for (int i = 0; i < count; ++i) spec.runs.push_back(random_run(spec.seed * 7919u + i, corpus, formats));
     } else {
       throw std::runtime_error("unknown case command " + cmd);
     }
@@ -374,7 +376,7 @@ CaseSpec read_case(const std::string& path, const std::vector<std::string>& corp
 }
 
 // RANDOM RUNS
-RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names) {
+RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, bool formats) {
   std::mt19937 rng(seed);
   auto pick = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
   auto chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
@@ -384,10 +386,12 @@ RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names) 
       udc::Config c;
       const int bpcs[3] = {8, 10, 12};
       c.bpc = bpcs[pick(0, 2)];
-      c.ycbcr = chance(0.4);
-      c.chroma = c.ycbcr ? pick(0, 2) : udc::kChroma444;
-      c.ich_en = c.chroma == udc::kChroma444 && chance(0.5);
-      c.bp_en = c.chroma == udc::kChroma444 && chance(0.5);
+      c.ycbcr = chance(formats ? 0.5 : 0.3);
+      if (formats) {
+        c.chroma = c.ycbcr ? pick(0, 2) : udc::kChroma444;
+        c.ich_en = c.chroma == udc::kChroma444 && chance(0.6);
+        c.bp_en = c.chroma == udc::kChroma444 && chance(0.6);
+      }
       const int m = pick(1, 4);
       c.slice_width = 4 * pick(4, 256 / m);
       c.pic_width = m * c.slice_width;

@@ -84,7 +84,7 @@ CaseSpec read_case(const std::string& path, const std::vector<std::string>& corp
 // Configuration keys shared by case files and procedures
 void apply_config_key(udc::Config& cfg, const std::string& key, const std::string& value);
 
-// Random run of a seed
-RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names);
+// Random run of a seed; formats adds 4:2:2, 4:2:0, ICH and BP to the draw
+RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, bool formats = false);
 
 }  // namespace udc_tb

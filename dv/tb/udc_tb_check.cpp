@@ -355,13 +355,16 @@ void check_output(const std::vector<ExpectedFrame>& expected, const std::vector<
             }
           }
 
-          // check 4: error bound in coded space
+          // check 4: error bound in coded space, chroma units at chroma positions
+          const int pic_line = s.row * e.cfg.slice_height + l;
+          const udc::GroupLayout layout = udc::group_layout(fmt, drv, L, k, udc::line_carry(e.cfg, pic_line));
           for (int c = 0; c < udc::kNumComp; ++c) {
             if (!tr.present[static_cast<size_t>(c)]) continue;
+            const udc::UnitPlace& unit = layout.unit[static_cast<size_t>(c)];
             const int eb = udc::error_bound(fmt, c, tr.qp);
             for (int j = 0; j < 3; ++j) {
-              const int pos = std::min(3 * k + j, L - 1);
-              const int srcv = src.at(s.col * L + pos, s.row * e.cfg.slice_height + l, c);
+              const int pos = std::min(unit.start + j, unit.line_len - 1);
+              const int srcv = src.at(s.col * unit.line_len + pos, pic_line, c);
               const int recv = tr.rec[static_cast<size_t>(c)][static_cast<size_t>(j)];
               if (std::abs(recv - srcv) > eb && bound_bad++ == 0)
                 rep.fail(where + ": component " + std::to_string(c) + " pixel " + std::to_string(j) + " rec " +

@@ -80,11 +80,11 @@ void check_hold_after_error(const std::vector<udc_tb::RunSpec>& runs, std::vecto
 // clean and with one planted fault each, before any RTL result is trusted.
 struct Planted {
   const char* what;
-  int kind;  // 0 none, 1 stream bit, 2 reconstruction sample, 3 tkeep
+  int kind;  // 0 none, 1 stream bit, 2 reconstruction sample, 3 tkeep, 4 component mask
 };
 
 bool selfcheck(udc_tb::Corpus& corpus, const udc_tb::Settings& settings) {
-  std::vector<udc::Config> configs(3);
+  std::vector<udc::Config> configs(5);
   configs[0].pic_width = 1024;
   configs[0].pic_height = 32;
   configs[1].slice_width = 20;
@@ -97,7 +97,19 @@ bool selfcheck(udc_tb::Corpus& corpus, const udc_tb::Settings& settings) {
   configs[2].ycbcr = true;
   configs[2].bpc = 12;
   configs[2].bpp16 = 112;
-  const Planted faults[] = {{"clean", 0}, {"flipped stream bit", 1}, {"wrong reconstruction", 2}, {"bad tkeep", 3}};
+  configs[3] = configs[0];
+  configs[3].ich_en = true;
+  configs[3].bp_en = true;
+  configs[4] = configs[0];
+  configs[4].ycbcr = true;
+  configs[4].chroma = udc::kChroma420;
+  configs[4].pic_height = 27;
+  configs[4].slice_height = 9;
+  const Planted faults[] = {{"clean", 0},
+                            {"flipped stream bit", 1},
+                            {"wrong reconstruction", 2},
+                            {"bad tkeep", 3},
+                            {"wrong write-back mask", 4}};
   bool ok = true;
   for (const udc::Config& cfg : configs) {
     const udc::Picture pic = udc_tb::make_picture(corpus.image("testsrc2"), cfg.pic_width, cfg.pic_height, cfg.bpc);
@@ -147,7 +159,11 @@ bool selfcheck(udc_tb::Corpus& corpus, const udc_tb::Settings& settings) {
           rec[static_cast<size_t>(slice.col)].push_back(g);
         }
       }
-      if (fault.kind == 2) rec[0][rec[0].size() / 3].pix[1][2] ^= 1;
+      // the reconstruction fault goes into the last component the group codes
+      udc_tb::RecGroup& victim = rec[0][rec[0].size() / 3];
+      const size_t comp = (victim.comp & 4) ? 2 : (victim.comp & 2) ? 1 : 0;
+      if (fault.kind == 2) victim.pix[1][comp] ^= 1;
+      if (fault.kind == 4) victim.comp ^= 2;
       udc_tb::ExpectedFrame e;
       e.image = "testsrc2";
       e.cfg = cfg;
