@@ -63,8 +63,8 @@ its test.
 Tests are the case files in ``dv/tests/cases`` plus random seeds and the
 unit tests. ``random_1`` to ``random_4`` draw 4:4:4 with the tools off, and
 ``random_formats_1`` to ``random_formats_4`` also draw 4:2:2, 4:2:0 and ICH
-and BP in 4:4:4. ``dv/tests/known_issues.txt`` lists tests that are known to fail,
-with a reason. Such a test still runs and is reported, but does not fail the
+and BP in 4:4:4. ``dv/tests/known_issues.txt`` lists tests that are known to
+fail, with a reason. Such a test still runs and is reported, but does not fail the
 run.
 
 Constant latency
@@ -98,9 +98,10 @@ Start hold after a framing error
 After a broken frame the hold of ``D_prev - D`` cycles counts from the end of
 the padding, which the ports do not show. ``frames_smaller_d`` therefore runs
 each broken frame twice. In the reference run it is followed by a frame of
-equal ``D``, whose start of frame is taken in the cycle after the padding is
-in. In the second run it is followed by a frame of smaller ``D``, whose start
-of frame must be taken exactly ``D_prev - D`` cycles after that padding end.
+equal ``D``, offered before the padding can be in, and we take the cycle before
+its acceptance as the padding's last cycle, as after a last input beat. In the
+second run it is followed by a frame of smaller ``D``, whose start of frame
+must be taken exactly ``D_prev - D`` cycles after that cycle.
 Both runs share the configuration and input timing up to the broken frame's
 end, so the padding ends in the same cycle.
 
