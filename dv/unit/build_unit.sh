@@ -2,10 +2,11 @@
 set -euo pipefail
 
 if [[ $# -lt 4 ]]; then
-  echo "usage: build_unit.sh rc|loop|smux RTL_DIR OBJ_DIR MODEL_LIB [JOBS]" >&2
+  echo "usage: build_unit.sh rc|loop|smux|ich|bp RTL_DIR OBJ_DIR MODEL_LIB [JOBS]" >&2
   exit 2
 fi
 test_name=$1
+optional=()
 rtl=$(cd "$2" && pwd)
 obj=$3
 model_lib=$(realpath "$4")
@@ -34,16 +35,39 @@ case $test_name in
       udc_rbuf_store.sv udc_rbuf_sched.sv udc_rbuf.sv chk/udc_smux_chk.sv chk/udc_rbuf_chk.sv)
     bench=("$unit/smux/udc_mux_tb.sv" "$unit/smux/udc_mux_test.cpp")
     ;;
+  ich)
+    top=udc_ich_tb
+    exe=udc_ich_test
+    sources=(udc_pkg.sv udc_ram_sp.sv udc_ram_1r1w.sv)
+    optional=(udc_ich*.sv chk/udc_ich*_chk.sv)
+    bench=("$unit/ich/udc_ich_tb.sv" "$unit/ich/udc_ich_test.cpp")
+    ;;
+  bp)
+    top=udc_bp_tb
+    exe=udc_bp_test
+    sources=(udc_pkg.sv udc_ram_sp.sv udc_ram_1r1w.sv)
+    optional=(udc_pred_bp*.sv chk/udc_pred_bp*_chk.sv)
+    bench=("$unit/bp/udc_bp_tb.sv" "$unit/bp/udc_bp_test.cpp")
+    ;;
   *)
     echo "build_unit: unknown test $test_name" >&2
     exit 2
     ;;
 esac
 
+# A unit may be split into several files, so its files are taken by name pattern.
+# A pattern that matches nothing leaves the top without its module, and the build fails.
 files=()
 for source in "${sources[@]}"; do
   files+=("$rtl/$source")
 done
+shopt -s nullglob
+for pattern in "${optional[@]}"; do
+  for source in "$rtl"/$pattern; do
+    files+=("$source")
+  done
+done
+shopt -u nullglob
 
 mkdir -p "$obj"
 

@@ -17,15 +17,15 @@ while [[ $# -gt 0 ]]; do
     --seed) seed=$2; shift 2 ;;
     --jobs) jobs=$2; shift 2 ;;
     *)
-      echo "usage: run_unit_tests.sh [--rtl DIR] [--build DIR] [--only rc|loop|smux]... [--seed N] [--jobs N]" >&2
+      echo "usage: run_unit_tests.sh [--rtl DIR] [--build DIR] [--only rc|loop|smux|ich|bp]... [--seed N] [--jobs N]" >&2
       exit 2
       ;;
   esac
 done
 
-tests=(rc loop smux)
+tests=(rc loop smux ich bp)
 [[ ${#only[@]} -gt 0 ]] && tests=("${only[@]}")
-declare -A exe=([rc]=udc_rc_test [loop]=udc_loop_test [smux]=udc_mux_test)
+declare -A exe=([rc]=udc_rc_test [loop]=udc_loop_test [smux]=udc_mux_test [ich]=udc_ich_test [bp]=udc_bp_test)
 mkdir -p "$build/logs"
 rtl=$(cd "$rtl" && pwd)
 
