@@ -1,0 +1,469 @@
+#include <algorithm>
+#include <array>
+#include <climits>
+#include <map>
+#include <memory>
+
+#include "Vudc_bp_tb.h"
+#include "udc_unit.h"
+
+using namespace udc_unit;
+
+namespace {
+
+// SCENARIOS
+// Periodic lines are cut into segments, each repeating a pattern of one period.
+enum class Lines { Periodic, Binary, Natural, Mixed };
+
+struct Scenario {
+  std::string name;
+  std::array<udc::Config, kCfgSets> sets;
+  std::vector<int> frames;  // set of each frame
+  Lines lines;
+  int gap_percent;      // groups with extra idle cycles before them
+  int short_percent;    // line changes at the shortest legal distance
+  bool every_vector;    // the run must choose every vector from 3 to 32
+};
+
+udc::Config bp_config(int slice_width, int bpc, bool ycbcr, int slice_height, int rows, bool bp_en = true) {
+  udc::Config cfg = make_config(slice_width, bpc, bpc == 12 ? 192 : 160, ycbcr, slice_height, rows);
+  cfg.bp_en = bp_en;
+  return cfg;
+}
+
+std::vector<Scenario> scenarios() {
+  std::vector<Scenario> list;
+  list.push_back({"bp_vectors_l1024",
+                  {bp_config(1024, 10, false, 8, 2), bp_config(1000, 8, true, 8, 2)},
+                  {0, 1, 0},
+                  Lines::Periodic,
+                  5,
+                  80,
+                  true});
+  list.push_back({"bp_rgb8_l20",
+                  {bp_config(20, 8, false, 8, 3), bp_config(16, 8, false, 8, 2)},
+                  {0, 1, 1, 0, 1},
+                  Lines::Mixed,
+                  15,
+                  80,
+                  false});
+  list.push_back({"bp_ycc12_l100",
+                  {bp_config(100, 12, true, 8, 2), bp_config(124, 12, false, 8, 2)},
+                  {0, 1, 0, 1},
+                  Lines::Mixed,
+                  15,
+                  70,
+                  false});
+  // Two-level samples make equal costs common.
+  list.push_back({"bp_ties",
+                  {bp_config(64, 8, false, 8, 2), bp_config(148, 10, true, 8, 2)},
+                  {0, 1, 0, 1},
+                  Lines::Binary,
+                  10,
+                  80,
+                  false});
+  list.push_back({"bp_natural",
+                  {bp_config(256, 12, false, 8, 2), bp_config(200, 10, true, 8, 2)},
+                  {0, 1},
+                  Lines::Natural,
+                  10,
+                  80,
+                  false});
+  list.push_back({"bp_off",
+                  {bp_config(64, 8, false, 8, 2, false), with_chroma(bp_config(64, 10, true, 8, 2, false), 1)},
+                  {0, 1, 0},
+                  Lines::Periodic,
+                  10,
+                  80,
+                  false});
+  return list;
+}
+
+// STIMULUS AND EXPECTED DECISIONS
+struct Group {
+  Tag tag;
+  long index = 0;
+  std::array<udc::Pixel, udc::kGroupPix> src{};
+  std::array<udc::Pixel, udc::kAboveWindow> above{};
+  bool use = false;
+  int vector = 0;
+};
+
+class BpTest {
+ public:
+  BpTest(const Scenario& sc, const Args& args, Vudc_bp_tb* top, VerilatedContext* ctx)
+      : sc_(sc), args_(args), top_(top), clock_(ctx, top), verdict_("bp/" + sc.name), rng_(args.seed) {}
+
+  int run();
+
+ private:
+  void build();
+  void code_slice(int set, int row, int rows, const udc::Picture& pic);
+  std::vector<udc::Pixel> make_line(const udc::Format& fmt, int length, const udc::Picture& pic, int y);
+  udc::Pixel random_colour(const udc::Format& fmt);
+  void count(const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on);
+  void drive_idle();
+  void check_dec(uint64_t cycle, long index);
+  void coverage();
+
+  const Scenario& sc_;
+  Args args_;
+  Vudc_bp_tb* top_;
+  Clock<Vudc_bp_tb> clock_;
+  Verdict verdict_;
+  std::mt19937_64 rng_;
+  std::array<udc::Derived, kCfgSets> drv_{};
+  std::vector<Group> groups_;
+  std::array<long, udc::kBpMaxVector + 1> vector_count_{};
+  long chosen_ = 0;
+  long first_line_chosen_ = 0;
+  long vector_ties_ = 0;
+  long map_ties_ = 0;
+  long gated_ = 0;
+  int next_period_ = udc::kBpMinVector;
+};
+
+udc::Pixel BpTest::random_colour(const udc::Format& fmt) {
+  udc::Pixel p{};
+  for (int c = 0; c < udc::kNumComp; ++c) p[c] = static_cast<int>(rng_() % (1u << fmt.cbd[c]));
+  return p;
+}
+
+// Source line in coded space, padded to whole groups by its last real pixel
+std::vector<udc::Pixel> BpTest::make_line(const udc::Format& fmt, int length, const udc::Picture& pic, int y) {
+  std::vector<udc::Pixel> line(length);
+  Lines kind = sc_.lines;
+  if (kind == Lines::Mixed) kind = static_cast<Lines>(rng_() % 3);
+  switch (kind) {
+    case Lines::Periodic: {
+      int x = 0;
+      while (x < length) {
+        const int period = next_period_;
+        next_period_ = next_period_ == udc::kBpMaxVector ? udc::kBpMinVector : next_period_ + 1;
+        std::vector<udc::Pixel> pattern(period);
+        for (udc::Pixel& p : pattern) p = random_colour(fmt);
+        const int end = std::min(length, x + 3 * period + 24 + static_cast<int>(rng_() % 60));
+        for (int i = x; i < end; ++i) line[i] = pattern[(i - x) % period];
+        x = end;
+      }
+      break;
+    }
+    case Lines::Binary: {
+      udc::Pixel low = random_colour(fmt);
+      for (int i = 0; i < length; ++i)
+        for (int c = 0; c < udc::kNumComp; ++c)
+          line[i][c] = std::min(low[c] + static_cast<int>(rng_() % 2), (1 << fmt.cbd[c]) - 1);
+      break;
+    }
+    default: {
+      const udc::Pixel flat = random_colour(fmt);
+      for (int i = 0; i < length; ++i) {
+        const bool flat_run = (i / 24) % 3 == 0;
+        for (int c = 0; c < udc::kNumComp; ++c) {
+          int s = pic.at(std::min(i, pic.width - 1), y, c);
+          line[i][c] = flat_run ? flat[c] : std::min(s, (1 << fmt.cbd[c]) - 1);
+        }
+      }
+      break;
+    }
+  }
+  return line;
+}
+
+// Costs are recounted here for coverage only, the decision itself is the model's.
+void BpTest::count(const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on) {
+  if (!bp_on) {
+    if (choice.use) ++gated_;
+    return;
+  }
+  if (choice.use) {
+    ++chosen_;
+    ++vector_count_[choice.vector];
+    if (in.first_line) ++first_line_chosen_;
+  }
+  if (in.k < 2) return;
+  const int i2 = udc::kGroupPix * (in.k - 2);
+  int best = INT_MAX;
+  int at_best = 0;
+  for (int v = udc::kBpMinVector; v <= udc::kBpMaxVector && i2 - v >= 0; ++v) {
+    int sad = 0;
+    for (int j = 0; j < udc::kGroupPix; ++j)
+      for (int c = 0; c < udc::kNumComp; ++c)
+        sad += std::abs(in.src[udc::kBpMaxVector + j][c] - in.src[udc::kBpMaxVector + j - v][c]);
+    if (sad < best) {
+      best = sad;
+      at_best = 1;
+    } else if (sad == best) {
+      ++at_best;
+    }
+  }
+  if (at_best == 0) return;
+  if (choice.use && at_best > 1) ++vector_ties_;
+  int sad_map = 0;
+  for (int j = 0; j < udc::kGroupPix; ++j) {
+    for (int c = 0; c < udc::kNumComp; ++c) {
+      const int a = in.src[udc::kBpMaxVector - 1][c];
+      int pred = a;
+      if (!in.first_line) {
+        const int b = in.above[1 + j][c];
+        const int cc = in.above[j][c];
+        pred = std::clamp(a + b - cc, std::min(a, b), std::max(a, b));
+      }
+      sad_map += std::abs(in.src[udc::kBpMaxVector + j][c] - pred);
+    }
+  }
+  if (best == sad_map) ++map_ties_;
+}
+
+void BpTest::code_slice(int set, int row, int rows, const udc::Picture& pic) {
+  const udc::Config& cfg = sc_.sets[set];
+  const udc::Derived& drv = drv_[set];
+  const udc::Format fmt = udc::make_format(cfg);
+  const udc::SlicePlan plan = udc::make_slice_plan(cfg, drv, row);
+  const std::vector<Tag> tags = slice_tags(drv, plan, set, row, rows);
+  const int L = cfg.slice_width;
+  const int padded = udc::kGroupPix * drv.G;
+  const bool bp_on = cfg.bp_en && cfg.chroma == udc::kChroma444;
+
+  std::vector<udc::Pixel> line;
+  std::vector<udc::Pixel> above_line(L);
+  for (int l = 0; l < cfg.slice_height; ++l) {
+    // the line above is the previous source line, off by a little as a reconstruction is
+    if (l > 0) {
+      for (int x = 0; x < L; ++x)
+        for (int c = 0; c < udc::kNumComp; ++c)
+          above_line[x][c] = std::clamp(line[x][c] + static_cast<int>(rng_() % 5) - 2, 0, (1 << fmt.cbd[c]) - 1);
+    }
+    line = make_line(fmt, L, pic, row * cfg.slice_height + l);
+    line.resize(padded, line[L - 1]);
+
+    for (int k = 0; k < drv.G; ++k) {
+      const int n = l * drv.G + k;
+      Group g;
+      g.tag = tags[n];
+      g.index = static_cast<long>(groups_.size());
+      for (int j = 0; j < udc::kGroupPix; ++j) g.src[j] = line[udc::kGroupPix * k + j];
+      for (int d = 0; d < udc::kAboveWindow; ++d) {
+        const int pos = std::clamp(udc::kGroupPix * k - udc::kAboveOffset + d, 0, L - 1);
+        g.above[d] = l == 0 ? random_colour(fmt) : above_line[pos];
+      }
+
+      // model decision from group n - 2
+      udc::BpIn in;
+      in.k = k;
+      in.first_line = l == 0;
+      const int i2 = udc::kGroupPix * (k - 2);
+      for (int idx = 0; idx < udc::kBpMaxVector + udc::kGroupPix; ++idx) {
+        const int pos = i2 - udc::kBpMaxVector + idx;
+        if (pos >= 0) in.src[idx] = line[pos];
+      }
+      if (l > 0)
+        for (int t = 0; t < udc::kGroupPix + 1; ++t) in.above[t] = above_line[std::clamp(i2 - 1 + t, 0, L - 1)];
+      for (int c = 0; c < udc::kNumComp; ++c) in.mid[c] = udc::midpoint(fmt, c);
+      const udc::BpChoice choice = udc::bp_decide(in);
+      g.use = choice.use && bp_on;
+      g.vector = choice.vector;
+      count(in, choice, bp_on);
+      groups_.push_back(g);
+    }
+  }
+}
+
+void BpTest::build() {
+  for (int s = 0; s < kCfgSets; ++s) drv_[s] = derive_or_die(sc_.sets[s], sc_.name.c_str(), udc::ImplSupports::all());
+  for (const int set : sc_.frames) {
+    const udc::Config& cfg = sc_.sets[set];
+    udc::Config rgb = cfg;
+    rgb.chroma = udc::kChroma444;
+    const udc::Picture pic = make_picture(rgb, Content::Natural, rng_);
+    const int rows = cfg.pic_height / cfg.slice_height;
+    for (int row = 0; row < rows; ++row) code_slice(set, row, rows, pic);
+  }
+}
+
+void BpTest::drive_idle() {
+  top_->ife_bp_group_valid = 0;
+  top_->lbuf_bp_above_valid = 0;
+}
+
+// DECISION CHECK
+void BpTest::check_dec(uint64_t cycle, long index) {
+  if (index < 0) {
+    if (top_->bp_front_dec_valid) verdict_.error(cycle, "decision without a group");
+    return;
+  }
+  const Group& g = groups_[index];
+  const std::string where = " (" + tag_text(g.tag) + ")";
+  verdict_.count_check();
+  if (!top_->bp_front_dec_valid) {
+    verdict_.mismatch(cycle, index, "bp_front_dec_valid" + where, 0, 1);
+    return;
+  }
+  // use_bp, repeat_vector, vector_code from the top; repeat_vector is the loop's
+  const int dec = top_->bp_front_dec;
+  const int use = (dec >> (udc::kBpVectorBits + 1)) & 1;
+  const int code = dec & ((1 << udc::kBpVectorBits) - 1);
+  verdict_.count_check();
+  if (use != g.use) verdict_.mismatch(cycle, index, "use_bp" + where, use, g.use);
+  if (!use || !g.use) return;
+  verdict_.count_check();
+  if (code != g.vector - udc::kBpMinVector)
+    verdict_.mismatch(cycle, index, "vector_code" + where, code, g.vector - udc::kBpMinVector);
+}
+
+// A run that never reached a case it was written for fails.
+void BpTest::coverage() {
+  std::vector<std::string> missing;
+  bool bp_set = false;
+  bool gated_set = false;
+  for (const int set : sc_.frames) {
+    const bool on = sc_.sets[set].bp_en && sc_.sets[set].chroma == udc::kChroma444;
+    bp_set = bp_set || on;
+    gated_set = gated_set || !on;
+  }
+  if (sc_.every_vector) {
+    std::string never;
+    for (int v = udc::kBpMinVector; v <= udc::kBpMaxVector; ++v)
+      if (vector_count_[v] == 0) never += " " + std::to_string(v);
+    if (!never.empty()) missing.push_back("vectors" + never);
+  }
+  if (bp_set) {
+    if (chosen_ == 0) missing.push_back("a BP decision");
+    if (first_line_chosen_ == 0) missing.push_back("a BP decision on a first line");
+    if (sc_.lines == Lines::Binary && vector_ties_ == 0) missing.push_back("equal costs of two vectors");
+    if (sc_.lines != Lines::Periodic && map_ties_ == 0) missing.push_back("SADbp equal to SADmap");
+  }
+  if (gated_set && gated_ == 0) missing.push_back("decision held low by the set");
+  if (missing.empty()) return;
+  std::string text;
+  for (const std::string& item : missing) text += (text.empty() ? "" : ", ") + item;
+  verdict_.error(clock_.cycle(), "coverage: never reached " + text);
+}
+
+// RUN
+int BpTest::run() {
+  top_->eval();
+  check_width("udc_cfg_t", cfg_layout().total(), top_->tb_cfg_bits);
+  check_width("udc_gtag_t", tag_layout().total(), top_->tb_tag_bits);
+  check_width("udc_bp_dec_t", 2 + udc::kBpVectorBits, top_->tb_dec_bits);
+  build();
+
+  Bits cfg_bits(kCfgSets * cfg_layout().total());
+  for (int s = 0; s < kCfgSets; ++s) pack_cfg(cfg_bits, s, sc_.sets[s], drv_[s]);
+  to_port(top_->cfg_sets, cfg_bits);
+
+  drive_idle();
+  top_->ife_bp_group = {};
+  top_->rst_n = 0;
+  for (int i = 0; i < 16; ++i) {
+    clock_.settle();
+    clock_.edge();
+  }
+  top_->rst_n = 1;
+  for (int i = 0; i < 10; ++i) {
+    clock_.settle();
+    clock_.edge();
+  }
+
+  const long total = static_cast<long>(groups_.size());
+  long next = 0;
+  long earliest = static_cast<long>(clock_.cycle());
+  std::map<uint64_t, long> window_due;
+  std::map<uint64_t, long> dec_due;
+  const uint64_t limit = args_.max_cycles ? args_.max_cycles : static_cast<uint64_t>(total) * 40 + 5000;
+  Bits group_bits(kTagBits + udc::kGroupPix * kPixelBits);
+  Bits window_bits(udc::kAboveWindow * kPixelBits);
+
+  while (next < total || !dec_due.empty() || !window_due.empty()) {
+    const uint64_t cycle = clock_.cycle();
+    if (cycle > limit) {
+      verdict_.error(cycle, "watchdog");
+      break;
+    }
+    drive_idle();
+
+    // GROUP ISSUE
+    if (next < total && static_cast<long>(cycle) >= earliest) {
+      const Group& g = groups_[next];
+      group_bits.set(udc::kGroupPix * kPixelBits, kTagBits, pack_tag(g.tag));
+      for (int j = 0; j < udc::kGroupPix; ++j)
+        for (int c = 0; c < udc::kNumComp; ++c)
+          group_bits.set(j * kPixelBits + c * kSampleBits, kSampleBits, g.src[j][c]);
+      top_->ife_bp_group_valid = 1;
+      to_port(top_->ife_bp_group, group_bits);
+      dec_due[cycle + 1] = next;
+      window_due[cycle + 2] = next;
+
+      // front-end cadence, with the shortest line change most of the time
+      int spacing = udc::kGroupPix;
+      if (g.tag.group.line_last) {
+        spacing = g.tag.group.last_pix + 1;
+        if (static_cast<int>(rng_() % 100) >= sc_.short_percent) spacing += static_cast<int>(rng_() % 3);
+      }
+      if (static_cast<int>(rng_() % 100) < sc_.gap_percent)
+        spacing += (rng_() % 8 == 0) ? 20 + static_cast<int>(rng_() % 40) : 1 + static_cast<int>(rng_() % 4);
+      earliest = static_cast<long>(cycle) + spacing;
+      ++next;
+    }
+
+    // WINDOW
+    auto window = window_due.find(cycle);
+    if (window != window_due.end()) {
+      const Group& g = groups_[window->second];
+      for (int d = 0; d < udc::kAboveWindow; ++d)
+        for (int c = 0; c < udc::kNumComp; ++c)
+          window_bits.set(d * kPixelBits + c * kSampleBits, kSampleBits, g.above[d][c]);
+      top_->lbuf_bp_above_valid = 1;
+      to_port(top_->lbuf_bp_above, window_bits);
+      window_due.erase(window);
+    }
+
+    clock_.settle();
+    auto dec = dec_due.find(cycle);
+    if (dec != dec_due.end()) {
+      check_dec(cycle, dec->second);
+      dec_due.erase(dec);
+    } else {
+      check_dec(cycle, -1);
+    }
+    clock_.edge();
+    if (clock_.assertion_failed()) {
+      verdict_.error(cycle, "assertion failed in a bound checker");
+      break;
+    }
+    if (verdict_.failed() && !args_.verbose) break;
+  }
+  if (!verdict_.failed()) coverage();
+
+  verdict_.note(std::to_string(total) + " groups, " + std::to_string(chosen_) + " BP, " +
+                std::to_string(vector_ties_) + " vector ties, " + std::to_string(map_ties_) + " ties with MAP");
+  return verdict_.finish();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const Args args = parse_args(argc, argv);
+  const std::vector<Scenario> list = scenarios();
+  if (args.list) {
+    for (const Scenario& sc : list) std::printf("%s\n", sc.name.c_str());
+    return 0;
+  }
+  for (const Scenario& sc : list) {
+    if (sc.name != args.scenario) continue;
+    auto ctx = make_context(argc, argv, args.seed);
+    auto top = std::make_unique<Vudc_bp_tb>(ctx.get());
+    BpTest test(sc, args, top.get(), ctx.get());
+    int code;
+    try {
+      code = test.run();
+    } catch (const std::exception& e) {
+      std::printf("FAIL bp/%s: %s\n", sc.name.c_str(), e.what());
+      code = 1;
+    }
+    top->final();
+    return code;
+  }
+  std::fprintf(stderr, "unknown scenario %s\n", args.scenario.c_str());
+  return 2;
+}
