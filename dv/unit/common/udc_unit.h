@@ -128,6 +128,10 @@ void check_width(const char* type, int layout_bits, int rtl_bits);
 // CONFIGURATION SETS AND TAGS
 constexpr int kCfgSets = 2;
 
+// A set changes at the port in the cycle the testbench writes it, and no group of
+// it is issued earlier than CfgSettleCycles later.
+constexpr int kCfgSettleCycles = 4;
+
 void pack_cfg(Bits& sets, int set, const udc::Config& cfg, const udc::Derived& drv);
 
 struct Tag {

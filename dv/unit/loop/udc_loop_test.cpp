@@ -338,7 +338,7 @@ int LoopTest::run() {
         pack_cfg(cfg_bits_, e.tag.set_id, frames_[e.frame].cfg, frames_[e.frame].drv);
         to_port(top_->cfg_sets, cfg_bits_);
         set_frame[e.tag.set_id] = e.frame;
-        blocked_until = static_cast<long>(cycle) + 4;
+        blocked_until = static_cast<long>(cycle) + kCfgSettleCycles;
       }
     }
     if (issue) {

@@ -347,7 +347,7 @@ int RcTest::run() {
           pack_cfg(cfg_bits_, s.set, frames_[s.frame].cfg, frames_[s.frame].drv);
           to_port(top_->cfg_sets, cfg_bits_);
           set_frame[s.set] = s.frame;
-          blocked_until = static_cast<long>(cycle) + 4;
+          blocked_until = static_cast<long>(cycle) + kCfgSettleCycles;
         }
       }
     }

@@ -596,7 +596,7 @@ int MuxTest::run() {
         pack_cfg(cfg_bits_, slice->set, frames_[slice->frame].cfg, frames_[slice->frame].drv);
         to_port(top_->cfg_sets, cfg_bits_);
         set_frame[slice->set] = slice->frame;
-        blocked_until = static_cast<long>(cycle) + 4;
+        blocked_until = static_cast<long>(cycle) + kCfgSettleCycles;
       }
     }
     if (issue) {
