@@ -154,6 +154,7 @@ class IchTest {
   long padded_hits_ = 0;
   long invalid_probes_ = 0;
   long repeats_ = 0;
+  long triples_ = 0;
   long gated_ = 0;
 };
 
@@ -300,6 +301,7 @@ void IchTest::code_slice(int frame, int set, int row, int rows) {
         if (black && !g.hit) ++invalid_probes_;
       }
       if (real >= 2 && g.rec[0] == g.rec[1]) ++repeats_;
+      if (real == 3 && g.rec[0] == g.rec[1] && g.rec[1] == g.rec[2]) ++triples_;
     }
 
     // history after the group, real pixels first to last
@@ -378,7 +380,8 @@ bool IchTest::coverage() {
       if (!qp_hit_[qp]) missing.push_back("hit at QP " + std::to_string(qp));
     if (padded_hits_ == 0) missing.push_back("hit in a padded group");
     if (invalid_probes_ == 0) missing.push_back("black source against invalid entries");
-    if (repeats_ == 0) missing.push_back("equal colours in a group");
+    if (repeats_ == 0) missing.push_back("two equal colours in a group");
+    if (triples_ == 0) missing.push_back("three equal colours in a group");
     if (misses_ == 0) missing.push_back("miss");
   }
   bool gated_set = false;
