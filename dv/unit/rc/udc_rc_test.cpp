@@ -187,6 +187,8 @@ class RcTest {
   std::vector<Group> groups_;
   Bits cfg_bits_{kCfgSets * cfg_layout().total()};
   long guarded_ = 0;
+  long set_writes_ = 0;
+  long settle_edge_ = 0;
   long at_max_ = 0;
   long flat_lowered_ = 0;
   long stuffed_ = 0;
@@ -348,6 +350,7 @@ int RcTest::run() {
           to_port(top_->cfg_sets, cfg_bits_);
           set_frame[s.set] = s.frame;
           blocked_until = static_cast<long>(cycle) + kCfgSettleCycles;
+          ++set_writes_;
         }
       }
     }
@@ -389,6 +392,7 @@ int RcTest::run() {
       Slice& s = slices_[g.slice];
       const Tag& tag = s.tags[g.n];
       g.req_cycle = static_cast<long>(cycle);
+      if (set_writes_ > 0 && static_cast<long>(cycle) == blocked_until) ++settle_edge_;
       udc::RcDetail detail;
       g.qp = s.rc->request_qp(g.n, s.flat[g.n] != 0, &detail);
       if (g.qp > detail.q3) ++guarded_;
@@ -447,7 +451,10 @@ int RcTest::run() {
   }
   verdict_.note(std::to_string(__builtin_popcount(qp_seen_)) + " QP values, " + std::to_string(guarded_) +
                 " raised by the guard, " + std::to_string(at_max_) + " at QPmax, " + std::to_string(flat_lowered_) +
-                " lowered by flatness, " + std::to_string(stuffed_) + " stuffed");
+                " lowered by flatness, " + std::to_string(stuffed_) + " stuffed, " + std::to_string(settle_edge_) +
+                " first requests at the settle limit");
+  if (set_writes_ > 0 && settle_edge_ == 0 && !verdict_.failed())
+    verdict_.error(clock_.cycle(), "coverage: no first request of a rewritten set at the settle limit");
   return verdict_.finish();
 }
 
