@@ -195,6 +195,7 @@ void IchTest::code_slice(int frame, int set, int row, int rows) {
   std::vector<udc::Pixel> above_line(L);
   std::vector<udc::Pixel> rec_line(L);
   int walk = static_cast<int>(rng_() % (drv.qp_max + 1));
+  std::vector<int> deck;
 
   for (int n = 0; n < drv.Ns; ++n) {
     const Tag& tag = tags[n];
@@ -215,7 +216,16 @@ void IchTest::code_slice(int frame, int set, int row, int rows) {
     g.index = static_cast<long>(groups_.size());
     g.ich_on = ich_on;
     switch (sc_.qps) {
-      case Qps::Random: g.qp = static_cast<int>(rng_() % (drv.qp_max + 1)); break;
+      case Qps::Random:
+        // every QP is dealt in turn, and the lowest ones, where matches are rare, more often
+        if (deck.empty()) {
+          for (int qp = 0; qp <= drv.qp_max; ++qp) deck.push_back(qp);
+          for (int qp = 0; qp < 3; ++qp) deck.push_back(qp);
+          std::shuffle(deck.begin(), deck.end(), rng_);
+        }
+        g.qp = deck.back();
+        deck.pop_back();
+        break;
       case Qps::Walk:
         walk = std::clamp(walk + static_cast<int>(rng_() % 5) - 2, 0, drv.qp_max);
         g.qp = walk;
