@@ -25,7 +25,7 @@ module udc_ife_deal
   localparam int unsigned FrameSlotW = $clog2(FrameSlots + 1);
   localparam int unsigned RemainW = SliceWidthW;
   localparam int unsigned LineWordW = PosW - SlotW + 1;  // words of a line read so far
-  localparam int unsigned ChromaPosW = PosW - 1;
+  localparam int unsigned ChromaPosW = PosW;  // holds 3u + 2 past the line end
   localparam int unsigned UnitW = GroupW - 1;
   localparam logic [1:0] FullLastPix = 2'(GroupPix - 1);
 
@@ -219,7 +219,7 @@ module udc_ife_deal
   always_comb begin
     if (cfg.chroma != Chroma420) begin
       read_chroma_lines = 2'b11;
-    end else if (read_frame_last && cfg.pic_height[0]) begin
+    end else if ((pic_line_q == cfg.pic_height - 1'b1) && cfg.pic_height[0]) begin
       read_chroma_lines = 2'b11;
     end else begin
       read_chroma_lines = pic_line_q[0] ? 2'b10 : 2'b01;
