@@ -103,6 +103,7 @@ module udc_lbuf
         .clk             (clk),
         .rst_n           (rst_n),
         .slice_start     (slice_start),
+        .early_fetch     (early_fetch_q[c]),
         .group_valid     (ife_lbuf_group_valid && group_lane.active),
         .group_pos       (group_lane.pos),
         .group_last_pos  (group_lane.last_pos),
@@ -122,6 +123,18 @@ module udc_lbuf
 
     for (genvar o = 0; o < AboveWindow; o++) begin : gen_window
       assign lbuf_pred_above[o][c] = lane_window[o];
+    end
+  end
+
+  // EARLY FETCH
+  // The lanes of subsampled chroma take partial words. The mode follows the group stream.
+  logic [NumComp-1:0] early_fetch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_fetch_q <= '0;
+    end else if (ife_lbuf_group_valid) begin
+      early_fetch_q <= (group_cfg.chroma != Chroma444) ? 3'b110 : 3'b000;
     end
   end
 

@@ -8,6 +8,7 @@ module udc_lbuf_lane
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          slice_start,
+    input  logic                          early_fetch,
     input  logic                          group_valid,
     input  logic        [   LinePosW-1:0] group_pos,
     input  logic        [   LinePosW-1:0] group_last_pos,
@@ -224,18 +225,26 @@ module udc_lbuf_lane
   // READER
   // Words of a line are fetched in order once finished, from the write-back register in its
   // write cycle, else from the RAM.
-  logic [  LineSeqW-1:0] reader_line_q;
-  logic [ WordAddrW-1:0] reader_word_q;
-  logic [WordCountW-1:0] reader_words_q;
-  logic [  LineSeqW-1:0] reader_lag_d;
-  logic                  reader_ready_d;
-  logic                  reader_in_wb_d;
-  logic                  reader_space_d;
-  logic                  fetch_forward_d;
-  logic                  fetch_ram_d;
-  logic                  fetch_q;
-  logic                  fetch_forward_q;
-  logic [     WordW-1:0] ram_rdata;
+  logic  [  LineSeqW-1:0] reader_line_q;
+  logic  [ WordAddrW-1:0] reader_word_q;
+  logic  [WordCountW-1:0] reader_words_q;
+  logic  [  LineSeqW-1:0] reader_lag_d;
+  logic                   reader_ready_d;
+  logic                   reader_in_wb_d;
+  logic                   reader_space_d;
+  logic                   fetch_forward_d;
+  logic                   fetch_ram_d;
+  logic                   fetch_partial_d;
+  logic                   fetch_q;
+  logic                   fetch_forward_q;
+  logic                   fetch_partial_q;
+  logic                   partial_q;
+  logic  [ WordAddrW-1:0] partial_word_q;
+  logic                   partial_write;
+  logic                   partial_done;
+  logic                   snoop_tail;
+  word_t                  partial_data;
+  logic  [     WordW-1:0] ram_rdata;
 
   assign reader_lag_d = writer_line_q - reader_line_q;
   assign reader_ready_d = (reader_lag_d == LineSeqW'(1)) ||
@@ -247,6 +256,41 @@ module udc_lbuf_lane
   assign fetch_ram_d = !slice_start && reader_space_d && reader_ready_d && !reader_in_wb_d &&
       !wb_valid_q;
 
+  // EARLY FETCH
+  // A subsampled chroma lane fetches the word being assembled as soon as the writer is on it,
+  // and every later write to that word also updates its queue entry. A chroma window reaches
+  // a word further past its own unit than a luma window does, so waiting for the word to be
+  // finished would miss the write-back deadline of short lines.
+  assign fetch_partial_d = early_fetch && !slice_start && reader_space_d && !partial_q &&
+      (reader_lag_d == '0) && (writer_done_q == WordCountW'(reader_word_q)) &&
+      (writer_done_q < reader_words_q);
+  assign partial_write = wr_valid && (partial_q || fetch_partial_q) &&
+      (write_word_d == partial_word_q);
+  assign partial_done = partial_write && write_done_d;
+  assign snoop_tail = partial_write && !fetch_partial_q;
+
+  // A partial word finished in the fetch cycle lands from the write-back register.
+  always_comb begin
+    if (wb_valid_q && (wb_word_q == partial_word_q)) begin
+      partial_data = wb_data_q;
+    end else if (partial_write) begin
+      partial_data = merged_d;
+    end else begin
+      partial_data = assembly_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partial_q      <= 1'b0;
+      partial_word_q <= '0;
+    end else if (slice_start || fetch_partial_d || partial_done) begin
+      partial_q      <= !slice_start && fetch_partial_d &&
+          !(wr_valid && write_done_d && (write_word_d == reader_word_q));
+      partial_word_q <= reader_word_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reader_line_q  <= '0;
@@ -256,7 +300,7 @@ module udc_lbuf_lane
       reader_line_q  <= consumer_line_q + LineSeqW'(1);
       reader_word_q  <= '0;
       reader_words_q <= group_words;
-    end else if (fetch_forward_d || fetch_ram_d) begin
+    end else if (fetch_forward_d || fetch_ram_d || fetch_partial_d) begin
       if (WordCountW'(reader_word_q) == reader_words_q - WordCountW'(1)) begin
         reader_line_q <= reader_line_q + LineSeqW'(1);
         reader_word_q <= '0;
@@ -270,9 +314,11 @@ module udc_lbuf_lane
     if (!rst_n) begin
       fetch_q         <= 1'b0;
       fetch_forward_q <= 1'b0;
-    end else if (fetch_q || fetch_forward_d || fetch_ram_d) begin
-      fetch_q         <= fetch_forward_d || fetch_ram_d;
+      fetch_partial_q <= 1'b0;
+    end else if (fetch_q || fetch_forward_d || fetch_ram_d || fetch_partial_d) begin
+      fetch_q         <= fetch_forward_d || fetch_ram_d || fetch_partial_d;
       fetch_forward_q <= fetch_forward_d;
+      fetch_partial_q <= fetch_partial_d;
     end
   end
 
@@ -292,7 +338,16 @@ module udc_lbuf_lane
   // QUEUE
   // A fetch lands one cycle after it is issued; the write-back data is still held then.
   assign queue_push = fetch_q && !slice_start;
-  assign queue_push_data = fetch_forward_q ? wb_data_q : word_t'(ram_rdata);
+  always_comb begin
+    if (fetch_partial_q) begin
+      queue_push_data = partial_data;
+    end else if (fetch_forward_q) begin
+      queue_push_data = wb_data_q;
+    end else begin
+      queue_push_data = word_t'(ram_rdata);
+    end
+  end
+
   assign queue_count_d = slice_start ? '0 : queue_count_q - queue_pop + QueueCountW'(queue_push);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -304,10 +359,12 @@ module udc_lbuf_lane
   end
 
   always_ff @(posedge clk) begin
-    if (queue_push || (queue_pop != '0)) begin
+    if (queue_push || (queue_pop != '0) || snoop_tail) begin
       for (int e = 0; e < QueueDepth; e++) begin
         if (queue_push && (QueueCountW'(e) == queue_count_q - queue_pop)) begin
           queue_q[e] <= queue_push_data;
+        end else if (snoop_tail && (QueueCountW'(e) + queue_pop == queue_count_q - 1'b1)) begin
+          queue_q[e] <= merged_d;
         end else if (e + int'(queue_pop) < QueueDepth) begin
           queue_q[e] <= queue_q[e+int'(queue_pop)];
         end

@@ -28,6 +28,7 @@ module udc_lbuf_lane_chk
     input logic [   LineSeqW-1:0]                reader_lag_d,
     input logic                                  fetch_forward_d,
     input logic                                  fetch_ram_d,
+    input logic                                  fetch_partial_d,
     input logic                                  wb_valid_q,
     input logic [  WordAddrW-1:0]                wb_word_q,
     input logic [   LineSeqW-1:0]                wb_line_q
@@ -89,8 +90,9 @@ module udc_lbuf_lane_chk
   else $error("reader two lines behind the writer");
 
   one_fetch_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    !(fetch_forward_d && fetch_ram_d))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) $onehot0(
+      {fetch_forward_d, fetch_ram_d, fetch_partial_d}
+  ))
   else $error("forward and RAM fetch in one cycle");
 
   port_a :
@@ -110,6 +112,7 @@ module udc_lbuf_lane_chk
   // first line.
   logic [Words-1:0][LineSeqW-1:0] written_line_q;
   logic [Words-1:0]               fetched_q;
+  logic [Words-1:0]               early_q;
   logic                           wb_first_line_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -124,13 +127,18 @@ module udc_lbuf_lane_chk
     if (!rst_n) begin
       written_line_q <= '0;
       fetched_q      <= '1;
+      early_q        <= '0;
     end else begin
       if (wb_valid_q) begin
         written_line_q[wb_word_q] <= wb_line_q;
-        fetched_q[wb_word_q]      <= 1'b0;
+        fetched_q[wb_word_q]      <= early_q[wb_word_q];
+        early_q[wb_word_q]        <= 1'b0;
       end
       if (fetch_forward_d || fetch_ram_d) begin
         fetched_q[reader_word_q] <= 1'b1;
+      end
+      if (fetch_partial_d) begin
+        early_q[reader_word_q] <= 1'b1;
       end
     end
   end
@@ -151,6 +159,9 @@ module udc_lbuf_lane_chk
   else $error("forwarded word is not the one being written");
 
   // COVERAGE
+  early_fetch_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) fetch_partial_d);
+
   forward_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) fetch_forward_d);
 
