@@ -26,10 +26,19 @@ module udc_ife_deal
   localparam int unsigned RemainW = SliceWidthW;
   localparam int unsigned LineWordW = PosW - SlotW + 1;  // words of a line read so far
   localparam int unsigned ChromaPosW = PosW;  // holds 3u + 2 past the line end
-  localparam int unsigned UnitW = GroupW - 1;
   localparam logic [1:0] FullLastPix = 2'(GroupPix - 1);
 
   typedef udc_pixel_t [BeatPix-1:0] word_t;
+
+  typedef struct packed {
+    logic [SliceWidthW-1:0] width;
+    logic [ChromaPosW-1:0]  chroma_last;
+    logic                   subsampled;
+    logic                   shared;           // 4:2:0
+    logic [LineW-1:0]       slice_line_last;
+    logic [PicHeightW-1:0]  pic_line_last;
+    logic                   odd_height;
+  } geometry_t;
 
   // FRAME QUEUE
   logic        [FrameSlots-1:0]                         frame_set_q;
@@ -47,9 +56,8 @@ module udc_ife_deal
   word_t                                                ram_word;
 
   // READ STAGE
-  // verilator lint_off UNUSEDSIGNAL
-  udc_cfg_t                                             cfg;
-  // verilator lint_on UNUSEDSIGNAL
+  geometry_t   [           1:0]                         geometry_q;
+  geometry_t                                            geometry;
   logic        [      PosW-1:0]                         pos_q;
   logic        [    GroupW-1:0]                         group_q;
   logic        [     LineW-1:0]                         line_q;
@@ -74,7 +82,7 @@ module udc_ife_deal
   logic                                                 read_fetch;
   logic                                                 read_subsampled;
   logic        [   NumComp-1:1]                         read_codes;
-  logic        [     UnitW-1:0]                         read_unit;
+  logic        [ChromaPosW-1:0]                         read_unit_pos;
   logic        [ChromaPosW-1:0]                         read_chroma_last;
   logic        [  GroupPix-1:0]                         read_from_new;
   logic        [  GroupPix-1:0][  SlotW-1:0]            read_slot;
@@ -161,9 +169,36 @@ module udc_ife_deal
     end
   end
 
+  // FRAME GEOMETRY
+  // The values the read stage needs are registered per set when its frame is bound, which
+  // takes the set's input delay out of the group-forming path. The first group is read two
+  // cycles after the binding at the earliest.
+  for (genvar set = 0; set < 2; set++) begin : gen_geometry
+    // verilator lint_off UNUSEDSIGNAL
+    udc_cfg_t set_cfg;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign set_cfg = cfg_sets[set];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        geometry_q[set] <= '0;
+      end else if (ife_deal_frame_valid && (ife_deal_frame_set == 1'(set))) begin
+        geometry_q[set].width           <= set_cfg.slice_width;
+        geometry_q[set].chroma_last     <= ChromaPosW'(set_cfg.slice_width >> 1) - 1'b1;
+        geometry_q[set].subsampled      <= (set_cfg.chroma != Chroma444);
+        geometry_q[set].shared          <= (set_cfg.chroma == Chroma420);
+        geometry_q[set].slice_line_last <= LineW'(set_cfg.slice_height - 1'b1);
+        geometry_q[set].pic_line_last   <= set_cfg.pic_height - 1'b1;
+        geometry_q[set].odd_height      <= set_cfg.pic_height[0];
+      end
+    end
+  end
+
+  assign geometry = geometry_q[frame_set];
+
   // READ STAGE
-  assign cfg = cfg_sets[frame_set];
-  assign read_remain = cfg.slice_width - RemainW'(pos_q);
+  assign read_remain = geometry.width - RemainW'(pos_q);
   assign read_line_last = (read_remain <= RemainW'(GroupPix));
   assign read_last_pix = read_line_last ? 2'(read_remain - 1'b1) : FullLastPix;
 
@@ -171,9 +206,9 @@ module udc_ife_deal
   // In 4:2:2 and 4:2:0 chroma sample t of a line sits in the even slot 2t of the beats. Cb
   // unit u is coded in group 2u and Cr unit u in group min(2u + 1, G - 1), so group k codes
   // unit k >> 1 of either, and its samples are 3u to 3u + 2, the last real one repeated.
-  assign read_subsampled = (cfg.chroma != Chroma444);
-  assign read_unit = UnitW'(group_q >> 1);
-  assign read_chroma_last = ChromaPosW'(cfg.slice_width >> 1) - 1'b1;
+  assign read_subsampled = geometry.subsampled;
+  assign read_unit_pos = ChromaPosW'(pos_q >> 1) - ChromaPosW'(group_q[0]);  // 3u
+  assign read_chroma_last = geometry.chroma_last;
   assign read_codes[1] = !read_subsampled || (read_chroma_lines[0] && !group_q[0]);
   assign read_codes[2] = !read_subsampled ||
       (read_chroma_lines[1] && (group_q[0] || read_line_last));
@@ -184,7 +219,7 @@ module udc_ife_deal
   // pixels. When both are still to be read, the first is read alone in a cycle before.
   always_comb begin
     logic [ChromaPosW-1:0] chroma_top;
-    chroma_top = ChromaPosW'(read_unit) * ChromaPosW'(GroupPix) + ChromaPosW'(GroupPix - 1);
+    chroma_top = read_unit_pos + ChromaPosW'(GroupPix - 1);
     if (chroma_top > read_chroma_last) begin
       chroma_top = read_chroma_last;
     end
@@ -210,16 +245,16 @@ module udc_ife_deal
     end
   end
 
-  assign read_slice_last = read_line_last && (line_q == LineW'(cfg.slice_height - 1'b1));
-  assign read_frame_last = read_line_last && (pic_line_q == cfg.pic_height - 1'b1);
+  assign read_slice_last = read_line_last && (line_q == geometry.slice_line_last);
+  assign read_frame_last = read_line_last && (pic_line_q == geometry.pic_line_last);
   assign frame_pop = read_go && read_frame_last;
 
   // In 4:2:0 even picture lines carry Cb and odd lines Cr, and the last
   // line of an odd-height picture carries both.
   always_comb begin
-    if (cfg.chroma != Chroma420) begin
+    if (!geometry.shared) begin
       read_chroma_lines = 2'b11;
-    end else if ((pic_line_q == cfg.pic_height - 1'b1) && cfg.pic_height[0]) begin
+    end else if ((pic_line_q == geometry.pic_line_last) && geometry.odd_height) begin
       read_chroma_lines = 2'b11;
     end else begin
       read_chroma_lines = pic_line_q[0] ? 2'b10 : 2'b01;
@@ -258,7 +293,7 @@ module udc_ife_deal
     for (int unsigned pix = 0; pix < GroupPix; pix++) begin
       logic [ChromaPosW-1:0] sample;
 
-      sample = ChromaPosW'(read_unit) * ChromaPosW'(GroupPix) + ChromaPosW'(pix);
+      sample = read_unit_pos + ChromaPosW'(pix);
       if (sample > read_chroma_last) begin
         sample = read_chroma_last;
       end
