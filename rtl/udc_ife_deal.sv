@@ -99,9 +99,9 @@ module udc_ife_deal
   logic        [  GroupPix-1:0][NumComp-1:1][SlotW-1:0] join_chroma_slot_q;
   logic        [   NumComp-1:1]                         join_codes_q;
   word_t                                                held_word_q;
-  word_t                                                older_word_q;
+  udc_sample_t [           1:0][NumComp-1:1]            older_chroma_q;  // even slots
+  udc_sample_t                                          older_luma_q;  // last slot
   word_t                                                join_newest;
-  word_t                                                join_second;
   udc_sgroup_t                                          join_group;
 
   // GROUP QUEUE AND ISSUE
@@ -352,17 +352,25 @@ module udc_ife_deal
 
   // A component a subsampled group does not code is zero.
   assign join_newest = join_word_q ? ram_word : held_word_q;
-  assign join_second = join_word_q ? held_word_q : older_word_q;
 
   always_comb begin
     join_group.tag = join_tag_q;
     for (int unsigned pix = 0; pix < GroupPix; pix++) begin
-      join_group.pix[pix][0] = join_from_new_q[pix] ? join_newest[join_slot_q[pix]][0] :
-          join_second[join_slot_q[pix]][0];
+      if (join_from_new_q[pix]) begin
+        join_group.pix[pix][0] = join_newest[join_slot_q[pix]][0];
+      end else if (join_word_q) begin
+        join_group.pix[pix][0] = held_word_q[join_slot_q[pix]][0];
+      end else begin
+        join_group.pix[pix][0] = older_luma_q;
+      end
       for (int unsigned comp = 1; comp < NumComp; comp++) begin
-        join_group.pix[pix][comp] = join_chroma_new_q[pix][comp] ?
-            join_newest[join_chroma_slot_q[pix][comp]][comp] :
-            join_second[join_chroma_slot_q[pix][comp]][comp];
+        if (join_chroma_new_q[pix][comp]) begin
+          join_group.pix[pix][comp] = join_newest[join_chroma_slot_q[pix][comp]][comp];
+        end else if (join_word_q) begin
+          join_group.pix[pix][comp] = held_word_q[join_chroma_slot_q[pix][comp]][comp];
+        end else begin
+          join_group.pix[pix][comp] = older_chroma_q[join_chroma_slot_q[pix][comp][1]][comp];
+        end
         if (!join_codes_q[comp]) begin
           join_group.pix[pix][comp] = '0;
         end
@@ -371,11 +379,17 @@ module udc_ife_deal
   end
 
   // The RAM output is copied, because a later read replaces it while the
-  // next group may still take pixels from this word.
+  // next group may still take pixels from this word. After a Cb unit has
+  // read a word ahead, the next group reaches back one word further, for
+  // the chroma slots and the last pixel of that word.
   always_ff @(posedge clk) begin
     if (join_word_q) begin
       held_word_q  <= ram_word;
-      older_word_q <= held_word_q;
+      older_luma_q <= held_word_q[BeatPix-1][0];
+      for (int unsigned comp = 1; comp < NumComp; comp++) begin
+        older_chroma_q[0][comp] <= held_word_q[0][comp];
+        older_chroma_q[1][comp] <= held_word_q[2][comp];
+      end
     end
   end
 
