@@ -93,6 +93,27 @@ module udc_ec
   assign subsampled_now = (cfg_sets[pred_ec_group.tag.set_id].chroma != Chroma444);
   assign shared_now = (cfg_sets[pred_ec_group.tag.set_id].chroma == Chroma420);
   assign present_now = subsampled_now ? pred_ec_group.unit_present[NumComp-1:1] : '1;
+
+  // SUBSTREAM CLOSE
+  // A substream closes at its last unit in the slice. With G even, group G - 1 codes no Cb
+  // unit, so substream 1 closes one group early on a last line that carries Cb alone in
+  // substream 1 (every 4:2:2 line, a 4:2:0 Cb line).
+  // verilator lint_off UNUSEDSIGNAL
+  udc_cfg_t                     close_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                         close_early_now;
+  logic     [NumSubstreams-1:0] close_now;
+
+  assign close_cfg = cfg_sets[pred_ec_group.tag.set_id];
+  assign close_early_now = subsampled_now && !close_cfg.groups[0] &&
+      (pred_ec_group.tag.line == LineW'(close_cfg.slice_height - 1'b1)) &&
+      (pred_ec_group.tag.group == close_cfg.groups - GroupW'(2)) &&
+      pred_ec_group.tag.chroma_lines[0] && !(shared_now && pred_ec_group.tag.chroma_lines[1]);
+  assign close_now = {
+    pred_ec_group.tag.slice_last,
+    pred_ec_group.tag.slice_last || close_early_now,
+    pred_ec_group.tag.slice_last
+  };
   assign mid_luma_width = WidthW'(depth) - WidthW'(pred_ec_group.qp >> 1);
   assign mid_chroma_width = WidthW'(depth) - WidthW'((QpW'(pred_ec_group.qp) + QpW'(1)) >> 1);
   assign p_mode = (pred_ec_group.mode == ModeMap) || (pred_ec_group.mode == ModeBp);
@@ -168,17 +189,18 @@ module udc_ec
   end
 
   // Stage 1 registers
-  logic                         e1_valid_q;
-  udc_gtag_t                    e1_tag_q;
-  logic       [        QpW-1:0] e1_qp_q;
-  logic       [      HeadW-1:0] e1_head_q;
-  logic       [   HeadLenW-1:0] e1_head_len_q;
-  logic       [LumaPrefixW-1:0] e1_luma_prefix_q;
-  logic       [ PrefixLenW-1:0] e1_luma_prefix_len_q;
-  unit_code_t [    NumComp-1:0] e1_unit_q;
-  logic       [    NumComp-1:1] e1_present_q;
-  logic                         e1_subsampled_q;
-  logic                         e1_shared_q;
+  logic                           e1_valid_q;
+  udc_gtag_t                      e1_tag_q;
+  logic       [          QpW-1:0] e1_qp_q;
+  logic       [        HeadW-1:0] e1_head_q;
+  logic       [     HeadLenW-1:0] e1_head_len_q;
+  logic       [  LumaPrefixW-1:0] e1_luma_prefix_q;
+  logic       [   PrefixLenW-1:0] e1_luma_prefix_len_q;
+  unit_code_t [      NumComp-1:0] e1_unit_q;
+  logic       [      NumComp-1:1] e1_present_q;
+  logic                           e1_subsampled_q;
+  logic                           e1_shared_q;
+  logic       [NumSubstreams-1:0] e1_close_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,6 +222,7 @@ module udc_ec
       e1_present_q         <= '0;
       e1_subsampled_q      <= 1'b0;
       e1_shared_q          <= 1'b0;
+      e1_close_q           <= '0;
     end else if (pred_ec_group_valid) begin
       e1_tag_q             <= pred_ec_group.tag;
       e1_qp_q              <= pred_ec_group.qp;
@@ -211,6 +234,7 @@ module udc_ec
       e1_present_q         <= present_now;
       e1_subsampled_q      <= subsampled_now;
       e1_shared_q          <= shared_now;
+      e1_close_q           <= close_now;
     end
   end
 
@@ -279,6 +303,7 @@ module udc_ec
   logic                                      e2_take;
   logic                                      close_wait;
   udc_gtag_t                                 e2_tag_q;
+  logic      [NumSubstreams-1:0]             e2_close_q;
   logic      [          QpW-1:0]             e2_qp_q;
   logic      [        SizeW-1:0]             e2_bits_q;
   logic      [       StuffW-1:0]             e2_stuff_q;
@@ -301,6 +326,7 @@ module udc_ec
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e2_tag_q     <= '0;
+      e2_close_q   <= '0;
       e2_qp_q      <= '0;
       e2_bits_q    <= '0;
       e2_stuff_q   <= '0;
@@ -308,6 +334,7 @@ module udc_ec
       e2_ss_len_q  <= '0;
     end else if (e1_valid_q) begin
       e2_tag_q     <= e1_tag_q;
+      e2_close_q   <= e1_close_q;
       e2_qp_q      <= e1_qp_q;
       e2_bits_q    <= bits_now;
       e2_stuff_q   <= stuff_now;
@@ -330,7 +357,7 @@ module udc_ec
         .group_valid  (e2_take),
         .group_bits   (e2_ss_bits_q[s][BitsW-1-:PackerBitsW]),
         .group_len    (e2_ss_len_q[s]),
-        .group_close  (e2_tag_q.slice_last),
+        .group_close  (e2_close_q[s]),
         .word_count   (ec_smux_count[s]),
         .words        (ec_smux_words[s]),
         .word_last    (ec_smux_word_last[s]),
@@ -341,12 +368,14 @@ module udc_ec
 
   // Lengths and statistics leave with the group's last word; a slice's last group whose last
   // word is deferred sends them with that word.
-  logic       len_ready;
-  logic       len_hold_q;
-  udc_glen_t  len_now;
-  udc_glen_t  len_hold_data_q;
-  udc_gstat_t stat_now;
-  udc_gstat_t stat_hold_data_q;
+  logic                           len_ready;
+  logic                           len_hold_q;
+  udc_glen_t                      len_now;
+  udc_glen_t                      len_hold_data_q;
+  udc_gstat_t                     stat_now;
+  udc_gstat_t                     stat_hold_data_q;
+  logic       [NumSubstreams-1:0] close_hold_q;
+  logic       [NumSubstreams-1:0] len_close_q;  // substreams the sent lengths close
 
   assign len_now.tag = e2_tag_q;
   assign len_now.len = e2_ss_len_q;
@@ -362,10 +391,12 @@ module udc_ec
       len_hold_q       <= 1'b0;
       len_hold_data_q  <= '0;
       stat_hold_data_q <= '0;
+      close_hold_q     <= '0;
     end else if (e2_take || len_hold_q) begin
       len_hold_q       <= e2_take && (|close_defer);
       len_hold_data_q  <= len_now;
       stat_hold_data_q <= stat_now;
+      close_hold_q     <= e2_close_q;
     end
   end
 
@@ -383,9 +414,11 @@ module udc_ec
     if (!rst_n) begin
       ec_smux_len   <= '0;
       ec_stat_group <= '0;
+      len_close_q   <= '0;
     end else if (len_ready) begin
       ec_smux_len   <= len_hold_q ? len_hold_data_q : len_now;
       ec_stat_group <= len_hold_q ? stat_hold_data_q : stat_now;
+      len_close_q   <= len_hold_q ? close_hold_q : e2_close_q;
     end
   end
 

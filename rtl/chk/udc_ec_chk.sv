@@ -26,7 +26,8 @@ module udc_ec_chk
     input logic          [      NumComp-1:1][SsLenW-1:0] chroma_len,
     input logic          [      NumComp-1:1]             e1_present_q,
     input logic                                          e1_subsampled_q,
-    input logic                                          e1_shared_q
+    input logic                                          e1_shared_q,
+    input logic          [NumSubstreams-1:0]             len_close_q
 );
 
   localparam int unsigned Depth = 8;
@@ -95,7 +96,7 @@ module udc_ec_chk
     for (int s = 0; s < NumSubstreams; s++) begin
       bits_total[s] = bits_q[s] + AccW'(ec_smux_len.len[s]);
       words_total[s] = words_q[s] + AccW'(ec_smux_count[s]);
-      words_match[s] = ec_smux_len.tag.slice_last ?
+      words_match[s] = len_close_q[s] ?
           (words_total[s] == ((bits_total[s] + AccW'(MuxWordW - 1)) >> WordBits)) :
           (words_total[s] == (bits_total[s] >> WordBits));
       len_sum += (SizeW + 2)'(ec_smux_len.len[s]);
@@ -111,8 +112,8 @@ module udc_ec_chk
     end else begin
       for (int s = 0; s < NumSubstreams; s++) begin
         if (ec_smux_len_valid) begin
-          bits_q[s]  <= ec_smux_len.tag.slice_last ? '0 : bits_total[s];
-          words_q[s] <= ec_smux_len.tag.slice_last ? '0 : words_total[s];
+          bits_q[s]  <= len_close_q[s] ? '0 : bits_total[s];
+          words_q[s] <= len_close_q[s] ? '0 : words_total[s];
         end else begin
           words_q[s] <= words_total[s];
         end
@@ -169,6 +170,11 @@ module udc_ec_chk
       (SsLenW + 1)'(ss_len_now[1]) <= (SsLenW + 1)'(MaxSharedBits) && ss_len_now[2] <= SsLenW'(MaxBits))
   else $error("substream bits of one group above the packer width");
 
+  slice_close_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      ec_smux_len_valid && ec_smux_len.tag.slice_last |-> len_close_q == '1)
+  else $error("slice's last group does not close every substream");
+
   // SUBSAMPLED UNITS
   for (genvar c = 1; c < NumComp; c++) begin : gen_unit
     unit_padding_a :
@@ -205,13 +211,12 @@ module udc_ec_chk
     // Another substream's deferred word can hold the closing lengths for one cycle.
     word_last_close_a :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-        ec_smux_word_last[s] && !ec_smux_len_valid |=> ec_smux_len_valid &&
-        ec_smux_len.tag.slice_last)
+        ec_smux_word_last[s] && !ec_smux_len_valid |=> ec_smux_len_valid && len_close_q[s])
     else $error("slice end flag before the slice's last group");
 
     word_last_group_a :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-        ec_smux_word_last[s] && ec_smux_len_valid |-> ec_smux_len.tag.slice_last)
+        ec_smux_word_last[s] && ec_smux_len_valid |-> len_close_q[s])
     else $error("slice end flag with a group inside the slice");
 
     words_a :
@@ -221,7 +226,7 @@ module udc_ec_chk
 
     flush_a :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-        ec_smux_len_valid && ec_smux_len.tag.slice_last && bits_total[s] != '0 |->
+        ec_smux_len_valid && len_close_q[s] && bits_total[s] != '0 |->
         ec_smux_word_last[s] || $past(
         ec_smux_word_last[s]
     ))
@@ -297,5 +302,6 @@ bind udc_ec udc_ec_chk u_ec_chk (
     .chroma_len         (chroma_len),
     .e1_present_q       (e1_present_q),
     .e1_subsampled_q    (e1_subsampled_q),
-    .e1_shared_q        (e1_shared_q)
+    .e1_shared_q        (e1_shared_q),
+    .len_close_q        (len_close_q)
 );
