@@ -89,25 +89,26 @@ module udc_ec
   logic                         subsampled_now;
   logic                         shared_now;
 
-  assign depth = cfg_sets[pred_ec_group.tag.set_id].bpc;
-  assign subsampled_now = (cfg_sets[pred_ec_group.tag.set_id].chroma != Chroma444);
-  assign shared_now = (cfg_sets[pred_ec_group.tag.set_id].chroma == Chroma420);
+  // verilator lint_off UNUSEDSIGNAL
+  udc_cfg_t                     group_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign group_cfg = cfg_sets[pred_ec_group.tag.set_id];
+  assign depth = group_cfg.bpc;
+  assign subsampled_now = (group_cfg.chroma != Chroma444);
+  assign shared_now = (group_cfg.chroma == Chroma420);
   assign present_now = subsampled_now ? pred_ec_group.unit_present[NumComp-1:1] : '1;
 
   // SUBSTREAM CLOSE
   // A substream closes at its last unit in the slice. With G even, group G - 1 codes no Cb
   // unit, so substream 1 closes one group early on a last line that carries Cb alone in
   // substream 1 (every 4:2:2 line, a 4:2:0 Cb line).
-  // verilator lint_off UNUSEDSIGNAL
-  udc_cfg_t                     close_cfg;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                         close_early_now;
-  logic     [NumSubstreams-1:0] close_now;
+  logic                     close_early_now;
+  logic [NumSubstreams-1:0] close_now;
 
-  assign close_cfg = cfg_sets[pred_ec_group.tag.set_id];
-  assign close_early_now = subsampled_now && !close_cfg.groups[0] &&
-      (pred_ec_group.tag.line == LineW'(close_cfg.slice_height - 1'b1)) &&
-      (pred_ec_group.tag.group == close_cfg.groups - GroupW'(2)) &&
+  assign close_early_now = subsampled_now && !group_cfg.groups[0] &&
+      (pred_ec_group.tag.line == LineW'(group_cfg.slice_height - 1'b1)) &&
+      (pred_ec_group.tag.group == group_cfg.groups - GroupW'(2)) &&
       pred_ec_group.tag.chroma_lines[0] && !(shared_now && pred_ec_group.tag.chroma_lines[1]);
   assign close_now = {
     pred_ec_group.tag.slice_last,
@@ -366,8 +367,8 @@ module udc_ec
     );
   end
 
-  // Lengths and statistics leave with the group's last word; a slice's last group whose last
-  // word is deferred sends them with that word.
+  // Lengths and statistics leave with the group's last word, a cycle later when some of its
+  // words wait in a packer's carry.
   logic                           len_ready;
   logic                           len_hold_q;
   udc_glen_t                      len_now;

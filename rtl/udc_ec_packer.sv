@@ -10,7 +10,7 @@ module udc_ec_packer
     input  logic                              group_valid,
     input  logic [   BitsW-1:0]               group_bits,    // earliest bit in the MSB
     input  logic [  SsLenW-1:0]               group_len,
-    input  logic                              group_close,   // the group ends the slice
+    input  logic                              group_close,   // last bits of the slice
     output logic [         2:0]               word_count,
     output logic [MaxWords-1:0][MuxWordW-1:0] words,
     output logic                              word_last,
@@ -136,8 +136,8 @@ module udc_ec_packer
         part_d     = rest_word;
         part_len_d = rest_len;
       end else begin
-        // The slice ends: the open word goes out zero-padded, in the next cycle when four
-        // complete words already fill this one.
+        // The substream closes: the open word goes out zero-padded, in the next cycle when
+        // four complete words already fill this one.
         part_d     = '0;
         part_len_d = '0;
         if (full_words > CountW'(MaxWords)) begin
