@@ -599,16 +599,54 @@ Code  Failure
 3     ``slice_height`` outside 8 to 64
 4     ``pic_height`` is zero or not a multiple of ``slice_height``
 5     ``bpc`` is not 8, 10 or 12
-6     reserved chroma format, or RGB with 4:2:2 or 4:2:0
+6     reserved chroma format, RGB with 4:2:2 or 4:2:0, or ``ICH_EN`` or
+      ``BP_EN`` with 4:2:2 or 4:2:0
 7     ``bpp16`` outside 96 to 192
 8     ``Smin > rq``, or ``Ns x Smin > SB - X`` with one column, or
       ``G x Smin > B - X`` with two or more: groups at ``QPmax`` do not fit
       the per-group rate, the slice or the line
 9     ``Drb``, the largest value with ``D <= Dmax``, gives ``K < 1``,
       ``K x rq < X`` or ``Drb >= Ns``, or no value gives ``D <= Dmax``
-10    ``lag < 0``: the physical rate buffer is too small
-11    a format or tool this implementation does not support yet
+10    reserved, never raised
+11    reserved, never raised
 ====  =====================================================================
+
+Code 8 sets the narrowest slice. With two or more columns every line must
+hold its groups at ``QPmax`` and the reserve, ``G x Smin <= B - X``. Near
+6 bpp a group's rate is only one bit above ``Smin`` (18 and 17 bits in 4:4:4),
+so a line needs about ``X`` groups before the reserve fits. Neither term can
+shrink without giving up a guarantee. ``X`` is the most the request rule takes
+ahead of the coded bits, and a line that does not keep it free can push its
+own last bits into the next chunk of its column, which leaves only after the
+other columns' chunks of the next picture line. ``Smin`` follows from
+``QPmax`` and the minimum unit lengths, on which the mux delay ``M`` rests.
+
+The smallest slice width that passes code 8 with two or more columns, for
+4:4:4 at 10 bpc without BP (``Smin = 17``, ``maxSe = 43``, ``X = 174``), is
+the same for 2, 3 and 4 columns:
+
+=====  ======  ========================================================
+bpp    Width   Note
+=====  ======  ========================================================
+6      528     532, 536 and 544 fail again, every width from 548 passes
+8      80
+10     44
+12     32
+=====  ======  ========================================================
+
+The gaps at 6 bpp come from the rounding of ``G = ceil(L / 3)`` against
+``B``. A width that is a multiple of 12 wastes no group. With one column the
+reserve is spread over the whole slice, and at 6 bpp a slice of height 8
+passes from a width of 72.
+
+Code 10 is not raised because no configuration that passes code 9 can reach
+``lag < 0``. ``lag`` falls as ``Drb`` grows, ``Drb`` is largest at
+``gap = 0``, and ``lag`` does not depend on ``slice_height``. At
+``gap = 0``, over every legal ``slice_width``, column count, ``bpc``, format,
+``bpp16`` and ``BP_EN``, with slice heights 8, 63 and 64, the smallest
+``lag`` of a configuration that passes codes 1 to 9 is 7,096 bits (one
+column of width 1,024, 4:4:4 at 12 bpc, ``bpp16 = 188``, BP enabled). The
+block still derives ``lag`` for the rate buffer schedule.
 
 Reference encoder decisions
 ---------------------------

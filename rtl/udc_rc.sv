@@ -100,13 +100,11 @@ module udc_rc
   // four-entry rings indexed by the group number: a record per request for the group's size,
   // and the state after each size for the QP request three groups later.
   typedef struct packed {
-    rc_bits_t cap;
-    rc_bits_t rate_sum;      // R(n)
-    rc_bits_t room;          // E(n)
-    rc_bits_t removal;       // R(n - K)
-    rc_head_t rate_margin;   // R(n) - R(n - K)
-    rc_head_t room_margin;   // E(n) - R(n - K)
-    logic     removal_over;  // R(n - K) > cap(n)
+    rc_bits_t rate_sum;     // R(n)
+    rc_bits_t room;         // E(n)
+    rc_bits_t removal;      // R(n - K)
+    rc_head_t rate_margin;  // R(n) - R(n - K)
+    rc_head_t room_margin;  // E(n) - R(n - K)
   } rc_record_t;
 
   // Size side to request side, the state after group n for the QP of group n + 3.
@@ -115,6 +113,22 @@ module udc_rc
     rc_head_t                 rate_slack;  // R(n) - C(n)
     rc_head_t                 room_slack;  // E(n) - C(n)
   } rc_result_t;
+
+  // Set-dependent values of one request, narrow enough to be formed for both sets and picked
+  // by the tag's set bit last.
+  typedef struct packed {
+    units_e                unit_set;
+    logic [IncW-1:0]       room_inc;
+    logic [QpW-1:0]        qp_start;
+    logic [QpW-1:0]        qp_max;
+    logic [BpcW-1:0]       bpc;
+    logic [RateQW-1:0]     rate_q;
+    rc_bits_t              room_start;
+    rc_head_t              room_start_sat;
+    logic [PicHeightW-1:0] lines_after;
+    logic                  next_last_row;
+    logic [DelayW-1:0]     lag_start;       // K - 1
+  } rc_view_t;
 
   // FUNCTIONS
   function automatic rc_head_t saturate(input rc_bits_t value);
@@ -377,7 +391,8 @@ module udc_rc
   // REQUEST STAGE 0
   logic req_accept;
   logic req_first;
-  rc_derived_t req_derived;
+  rc_view_t [1:0] set_view;
+  rc_view_t req_view;
   logic slice_set_q;
   logic [1:0] cur_restart_set;
   logic [1:0] cur_advance_set;
@@ -411,31 +426,19 @@ module udc_rc
   logic [SliceBitsW-1:0] lag_sum;
 
   logic [PicHeightW-1:0] lines_after_q;
-  logic [PicHeightW-1:0] lines_after_now;
   logic next_last_row_q;
-  logic last_row_now;
 
-  units_e req_units;
-  smax_row_t req_smax;
-  logic [SmaxW-1:0] req_qpmax_size;
-  logic req_line_step;
   logic [IncW-1:0] req_room_inc;
   logic [RateQW-1:0] req_rate;
   rc_bits_t req_rate_sum;
   rc_bits_t req_removal;
   rc_bits_t room_q;
-  rc_bits_t room_start_now;
   rc_bits_t room_prev;
   rc_bits_t room_now;
-  rc_bits_t cap_diff;
-  rc_bits_t cap_now;
-  rc_head_t room_start_sat;
-  rc_head_t rate_margin_now;
-  rc_head_t room_margin_now;
+  rc_head_t prev_rate_margin;
+  rc_head_t prev_room_margin;
 
-  rc_head_t rate_margin1_q;
   rc_head_t rate_margin2_q;
-  rc_head_t room_margin1_q;
   rc_head_t room_margin2_q;
   rc_head_t room_start_sat_q;
   logic [RateQW-1:0] rate1_q;
@@ -452,34 +455,32 @@ module udc_rc
   logic [IncPairW-1:0] room_inc_pair;
 
   rc_result_t [RingDepth-1:0] result_q;
-  rc_result_t prior_result;
+  rc_head_t prior_rate_slack;
+  rc_head_t prior_room_slack;
   logic q1_valid_q;
   logic [SmaxW-1:0] smax_last_q;
   logic [SmaxW-1:0] smax_prev_q;
   logic [SmaxW-1:0] smax_before_last;
+  rc_head_t base_rate_c;
+  rc_head_t base_room_c;
+  rc_head_t base_rate_2;
+  rc_head_t base_room_2;
   rc_head_t head_rate_c;
   rc_head_t head_room_c;
   rc_head_t head_rate_2;
   rc_head_t head_room_2;
-  rc_head_t head_2;
   rc_head_t head_rate_1;
   rc_head_t head_room_1;
-  logic [NumQp-1:0] fit_now;
-  logic [IdxW-1:0] table_index;
-  logic [QpTableEntries-1:0][QpW-1:0] table_now;
-  logic [QpW-1:0] qp_start_now;
 
-  // Each reader takes only its own fields of a set.
+  // The lagged sequence reads only the rate fields of a set.
   /* verilator lint_off UNUSEDSIGNAL */
-  rc_set_t req_set;
   rc_set_t slice_set;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign req_accept = pred_rc_qp_req_valid;
   assign req_first = pred_rc_qp_req_tag.slice_first;
-  assign req_set = set_q[pred_rc_qp_req_tag.set_id];
   assign slice_set = set_q[slice_set_q];
-  assign req_derived = derived_q[pred_rc_qp_req_tag.set_id];
+  assign req_view = set_view[pred_rc_qp_req_tag.set_id];
 
   // Group index in the slice
   assign group_count_now = req_first ? '0 : group_count_q;
@@ -519,8 +520,8 @@ module udc_rc
   // The lagged sequence restarts at group K - 1 of the slice. Validation keeps K at 3 or more,
   // so that group is never the slice's first and the slice register already holds its set.
   assign lag_on_now = !req_first && lag_on_q;
-  assign lag_left_now = req_first ? (req_set.removal_delay - DelayW'(1)) : lag_left_q;
-  assign lag_due = req_first ? (req_set.removal_delay == DelayW'(1)) : (lag_left_q == '0);
+  assign lag_left_now = req_first ? req_view.lag_start : lag_left_q;
+  assign lag_due = (lag_left_now == '0);
   assign lag_restart = req_accept && !lag_on_now && lag_due;
   assign lag_advance = req_accept && lag_on_now;
 
@@ -537,37 +538,79 @@ module udc_rc
       .rate_sum(lag_sum)
   );
 
-  // Last slice row of the frame
-  assign lines_after_now = (pred_rc_qp_req_tag.frame_first ? req_set.pic_height : lines_after_q) -
-      PicHeightW'(req_set.slice_height);
-  assign last_row_now = pred_rc_qp_req_tag.frame_first ? req_set.single_row : next_last_row_q;
+  // Request view of each set
+  // The set bit of the tag picks from these narrow results. A select ahead of them would load
+  // that input with every field of a set.
+  for (genvar set = 0; set < 2; set++) begin : g_view
+    rc_bits_t                               start_frame;
+    rc_bits_t                               start_next;
+    rc_head_t                               start_frame_sat;
+    rc_head_t                               start_next_sat;
+    logic     [    PicHeightW-1:0]          lines_left;
+    logic     [ NumThresholds-1:0]          flags;
+    logic     [QpTableEntries-1:0][QpW-1:0] table_pick;
+    rc_view_t                               view;
+
+    // Last slice row of the frame
+    // Both candidates come from registers, so the frame flag of the tag is the last select.
+    assign start_frame = set_q[set].single_row ? derived_q[set].room_start_last :
+        derived_q[set].room_start;
+    assign start_next = next_last_row_q ? derived_q[set].room_start_last :
+        derived_q[set].room_start;
+    assign start_frame_sat = set_q[set].single_row ? derived_q[set].room_start_last_sat :
+        derived_q[set].room_start_sat;
+    assign start_next_sat = next_last_row_q ? derived_q[set].room_start_last_sat :
+        derived_q[set].room_start_sat;
+    assign lines_left = pred_rc_qp_req_tag.frame_first ? set_q[set].pic_height : lines_after_q;
+
+    // Table, first line and flatness
+    assign flags = index_below_three ? set_q[set].start_flags : result_q[req_result_ptr].flags;
+
+    always_comb begin
+      for (int i = 0; i < QpTableEntries; i++) begin
+        table_pick[i] = pred_rc_qp_req_tag.first_line ? derived_q[set].table_first[i] :
+            set_q[set].table_norm[i];
+        if (pred_rc_qp_req_flat && (table_pick[i] > set_q[set].flat_qp)) begin
+          table_pick[i] = set_q[set].flat_qp;
+        end
+      end
+    end
+
+    always_comb begin
+      view.unit_set = units_of(set_q[set].chroma, pred_rc_qp_req_tag);
+      if (set_q[set].multi_col && pred_rc_qp_req_tag.line_first) begin
+        view.room_inc = derived_q[set].line_step[pred_rc_qp_req_tag.chroma_lines];
+      end else begin
+        view.room_inc = IncW'(smax_at_qpmax(view.unit_set));
+      end
+      view.qp_start = table_pick[count_flags(flags)];
+      view.qp_max = set_q[set].qp_max;
+      view.bpc = set_q[set].bpc;
+      view.rate_q = set_q[set].rate_q;
+      view.room_start = pred_rc_qp_req_tag.frame_first ? start_frame : start_next;
+      view.room_start_sat = pred_rc_qp_req_tag.frame_first ? start_frame_sat : start_next_sat;
+      view.lines_after = lines_left - PicHeightW'(set_q[set].slice_height);
+      view.next_last_row = (view.lines_after == PicHeightW'(set_q[set].slice_height));
+      view.lag_start = set_q[set].removal_delay - DelayW'(1);
+    end
+
+    assign set_view[set] = view;
+  end
 
   // Rate, cap and margins of group n
-  assign req_units = units_of(req_set.chroma, pred_rc_qp_req_tag);
-  assign req_smax = smax_lookup(req_set.bpc, req_units);
-  assign req_qpmax_size = smax_at_qpmax(req_units);
-  assign req_line_step = req_set.multi_col && pred_rc_qp_req_tag.line_first;
-  assign req_room_inc = req_line_step ? req_derived.line_step[pred_rc_qp_req_tag.chroma_lines] :
-      IncW'(req_qpmax_size);
-  assign req_rate = req_first ? req_set.rate_q : cur_rate;
-  assign req_rate_sum = req_first ? rc_bits_t'(req_set.rate_q) : rc_bits_t'(cur_sum);
+  assign req_room_inc = req_view.room_inc;
+  assign req_rate = req_first ? req_view.rate_q : cur_rate;
+  assign req_rate_sum = req_first ? rc_bits_t'(req_view.rate_q) : rc_bits_t'(cur_sum);
   assign req_removal = lag_on_now ? rc_bits_t'(lag_sum) : '0;
 
-  assign room_start_now = last_row_now ? req_derived.room_start_last : req_derived.room_start;
-  assign room_prev = req_first ? room_start_now : room_q;
+  assign room_prev = req_first ? req_view.room_start : room_q;
   assign room_now = room_prev + rc_bits_t'(req_room_inc);
-  assign cap_diff = req_rate_sum - room_prev - rc_bits_t'(req_room_inc);
-  assign cap_now = (cap_diff <= 0) ? req_rate_sum : room_now;
-  assign room_start_sat = last_row_now ? req_derived.room_start_last_sat :
-      req_derived.room_start_sat;
-  assign rate_margin_now = saturate(req_rate_sum - req_removal);
-  assign room_margin_now = saturate(room_prev + rc_bits_t'(req_room_inc) - req_removal);
 
   // History of groups n - 1 and n - 2; none before the first group of a slice
-  assign rate_margin1 = req_first ? '0 : rate_margin1_q;
+  assign rate_margin1 = req_first ? '0 : prev_rate_margin;
   assign rate_margin2 = req_first ? '0 : rate_margin2_q;
-  assign room_margin1 = req_first ? room_start_sat : room_margin1_q;
-  assign room_margin2 = req_first ? room_start_sat : room_margin2_q;
+  assign room_margin1 = req_first ? req_view.room_start_sat : prev_room_margin;
+  assign room_margin2 = req_first ? req_view.room_start_sat : room_margin2_q;
   assign rate1 = req_first ? '0 : rate1_q;
   assign rate_pair = req_first ? '0 : rate_pair_q;
   assign room_inc1 = req_first ? '0 : room_inc1_q;
@@ -576,47 +619,28 @@ module udc_rc
   // State after group n - 3
   always_comb begin
     if (index_below_three) begin
-      prior_result.flags      = req_set.start_flags;
-      prior_result.rate_slack = '0;
-      prior_result.room_slack = req_first ? room_start_sat : room_start_sat_q;
+      prior_rate_slack = '0;
+      prior_room_slack = req_first ? req_view.room_start_sat : room_start_sat_q;
     end else begin
-      prior_result = result_q[req_result_ptr];
+      prior_rate_slack = result_q[req_result_ptr].rate_slack;
+      prior_room_slack = result_q[req_result_ptr].room_slack;
     end
   end
 
   // Guard terms: Y projected over groups n - 2 and n - 1 against cap(n)
   assign smax_before_last = index_below_two ? '0 : (q1_valid_q ? smax_last_q : smax_prev_q);
-  assign head_rate_c = prior_result.rate_slack + rc_head_t'(rate_pair) + rc_head_t'(req_rate) -
-      rc_head_t'(smax_before_last);
-  assign head_room_c = prior_result.room_slack + rc_head_t'(room_inc_pair) +
-      rc_head_t'(req_room_inc) - rc_head_t'(smax_before_last);
-  assign head_rate_2 = rate_margin2 + rc_head_t'(rate1) + rc_head_t'(req_rate);
-  assign head_room_2 = room_margin2 + rc_head_t'(room_inc1) + rc_head_t'(req_room_inc);
-  assign head_2 = head_min(head_rate_2, head_room_2);
+  // The rate and the increment of group n come from the tag late, so they are added last.
+  assign base_rate_c = prior_rate_slack + rc_head_t'(rate_pair) - rc_head_t'(smax_before_last);
+  assign base_room_c = prior_room_slack + rc_head_t'(room_inc_pair) - rc_head_t'(smax_before_last);
+  assign base_rate_2 = rate_margin2 + rc_head_t'(rate1);
+  assign base_room_2 = room_margin2 + rc_head_t'(room_inc1);
+
+  assign head_rate_c = base_rate_c + rc_head_t'(req_rate);
+  assign head_room_c = base_room_c + rc_head_t'(req_room_inc);
+  assign head_rate_2 = base_rate_2 + rc_head_t'(req_rate);
+  assign head_room_2 = base_room_2 + rc_head_t'(req_room_inc);
   assign head_rate_1 = rate_margin1 + rc_head_t'(req_rate);
   assign head_room_1 = room_margin1 + rc_head_t'(req_room_inc);
-
-  always_comb begin
-    for (int qp = 0; qp < NumQp; qp++) begin
-      fit_now[qp] = (QpW'(qp) <= req_set.qp_max) &&
-          (rc_head_t'(req_smax[qp]) <= head_rate_1) && (rc_head_t'(req_smax[qp]) <= head_room_1);
-    end
-  end
-
-  // Table, first line and flatness
-  assign table_index = count_flags(prior_result.flags);
-
-  always_comb begin
-    for (int i = 0; i < QpTableEntries; i++) begin
-      table_now[i] = pred_rc_qp_req_tag.first_line ? req_derived.table_first[i] :
-          req_set.table_norm[i];
-      if (pred_rc_qp_req_flat && (table_now[i] > req_set.flat_qp)) begin
-        table_now[i] = req_set.flat_qp;
-      end
-    end
-  end
-
-  assign qp_start_now = table_now[table_index];
 
   // Request side state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -630,9 +654,7 @@ module udc_rc
       next_last_row_q  <= 1'b0;
       room_q           <= '0;
       room_start_sat_q <= '0;
-      rate_margin1_q   <= '0;
       rate_margin2_q   <= '0;
-      room_margin1_q   <= '0;
       room_margin2_q   <= '0;
       rate1_q          <= '0;
       rate_pair_q      <= '0;
@@ -645,9 +667,7 @@ module udc_rc
       lag_on_q <= lag_on_now || lag_due;
       lag_left_q <= lag_left_now - DelayW'(1);
       room_q <= room_now;
-      rate_margin1_q <= rate_margin_now;
       rate_margin2_q <= rate_margin1;
-      room_margin1_q <= room_margin_now;
       room_margin2_q <= room_margin1;
       rate1_q <= req_rate;
       rate_pair_q <= PairW'(rate1) + PairW'(req_rate);
@@ -655,9 +675,9 @@ module udc_rc
       room_inc_pair_q <= IncPairW'(room_inc1) + IncPairW'(req_room_inc);
       if (req_first) begin
         slice_set_q      <= pred_rc_qp_req_tag.set_id;
-        lines_after_q    <= lines_after_now;
-        next_last_row_q  <= (lines_after_now == PicHeightW'(req_set.slice_height));
-        room_start_sat_q <= room_start_sat;
+        lines_after_q    <= req_view.lines_after;
+        next_last_row_q  <= req_view.next_last_row;
+        room_start_sat_q <= req_view.room_start_sat;
       end
     end
   end
@@ -671,22 +691,21 @@ module udc_rc
   end
 
   // REQUEST STAGE 1
-  logic                  q1_first_q;
-  logic      [RingW-1:0] q1_ptr_q;
-  smax_row_t             q1_smax_q;
-  logic      [NumQp-1:0] q1_fit_q;
-  logic      [  QpW-1:0] q1_qp_start_q;
-  logic      [  QpW-1:0] q1_qp_max_q;
-  logic      [SmaxW-1:0] q1_qpmax_size_q;
-  rc_head_t              q1_head_rate_c_q;
-  rc_head_t              q1_head_room_c_q;
-  rc_head_t              q1_head_2_q;
-  rc_bits_t              q1_cap_q;
-  rc_bits_t              q1_rate_sum_q;
-  rc_bits_t              q1_room_q;
-  rc_bits_t              q1_removal_q;
-  rc_head_t              q1_rate_margin_q;
-  rc_head_t              q1_room_margin_q;
+  logic                 q1_first_q;
+  logic     [RingW-1:0] q1_ptr_q;
+  units_e               q1_units_q;
+  logic     [ BpcW-1:0] q1_bpc_q;
+  logic     [  QpW-1:0] q1_qp_start_q;
+  logic     [  QpW-1:0] q1_qp_max_q;
+  rc_head_t             q1_head_rate_1_q;
+  rc_head_t             q1_head_room_1_q;
+  rc_head_t             q1_head_rate_c_q;
+  rc_head_t             q1_head_room_c_q;
+  rc_head_t             q1_head_rate_2_q;
+  rc_head_t             q1_head_room_2_q;
+  rc_bits_t             q1_rate_sum_q;
+  rc_bits_t             q1_room_q;
+  rc_bits_t             q1_removal_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -700,62 +719,68 @@ module udc_rc
     if (!rst_n) begin
       q1_first_q       <= 1'b0;
       q1_ptr_q         <= '0;
-      q1_smax_q        <= '0;
-      q1_fit_q         <= '0;
+      q1_units_q       <= UnitsFull;
+      q1_bpc_q         <= '0;
       q1_qp_start_q    <= '0;
       q1_qp_max_q      <= '0;
-      q1_qpmax_size_q  <= '0;
+      q1_head_rate_1_q <= '0;
+      q1_head_room_1_q <= '0;
       q1_head_rate_c_q <= '0;
       q1_head_room_c_q <= '0;
-      q1_head_2_q      <= '0;
-      q1_cap_q         <= '0;
+      q1_head_rate_2_q <= '0;
+      q1_head_room_2_q <= '0;
       q1_rate_sum_q    <= '0;
       q1_room_q        <= '0;
       q1_removal_q     <= '0;
-      q1_rate_margin_q <= '0;
-      q1_room_margin_q <= '0;
     end else if (req_accept) begin
       q1_first_q       <= req_first;
       q1_ptr_q         <= req_ptr_q;
-      q1_smax_q        <= req_smax;
-      q1_fit_q         <= fit_now;
-      q1_qp_start_q    <= qp_start_now;
-      q1_qp_max_q      <= req_set.qp_max;
-      q1_qpmax_size_q  <= req_qpmax_size;
+      q1_units_q       <= req_view.unit_set;
+      q1_bpc_q         <= req_view.bpc;
+      q1_qp_start_q    <= req_view.qp_start;
+      q1_qp_max_q      <= req_view.qp_max;
+      q1_head_rate_1_q <= head_rate_1;
+      q1_head_room_1_q <= head_room_1;
       q1_head_rate_c_q <= head_rate_c;
       q1_head_room_c_q <= head_room_c;
-      q1_head_2_q      <= head_2;
-      q1_cap_q         <= cap_now;
+      q1_head_rate_2_q <= head_rate_2;
+      q1_head_room_2_q <= head_room_2;
       q1_rate_sum_q    <= req_rate_sum;
       q1_room_q        <= room_now;
       q1_removal_q     <= req_removal;
-      q1_rate_margin_q <= rate_margin_now;
-      q1_room_margin_q <= room_margin_now;
     end
   end
 
   // Guard search over all QPs in parallel
-  logic     [SmaxW-1:0] smax_last;
-  rc_head_t             limit_rate_c;
-  rc_head_t             limit_room_c;
-  rc_head_t             limit_2;
-  logic     [NumQp-1:0] qp_ok;
-  logic     [NumQp-1:0] qp_pick;
-  logic     [  QpW-1:0] qp_pick_value;
-  logic     [SmaxW-1:0] smax_pick_value;
-  logic     [  QpW-1:0] qp_issue;
-  logic     [SmaxW-1:0] smax_issue;
+  smax_row_t                      smax_row_now;
+  logic      [SmaxW-1:0]          smax_last;
+  logic      [NumQp-1:0][SmaxW:0] smax_pair;
+  rc_head_t                       head_1;
+  rc_head_t                       head_before_last;
+  logic      [NumQp-1:0]          qp_ok;
+  logic      [NumQp-1:0]          qp_pick;
+  logic      [  QpW-1:0]          qp_pick_value;
+  logic      [SmaxW-1:0]          smax_pick_value;
+  logic      [  QpW-1:0]          qp_issue;
+  logic      [SmaxW-1:0]          smax_issue;
 
+  assign smax_row_now = smax_lookup(q1_bpc_q, q1_units_q);
   assign smax_last = q1_first_q ? '0 : smax_last_q;
-  assign limit_rate_c = q1_head_rate_c_q - rc_head_t'(smax_last);
-  assign limit_room_c = q1_head_room_c_q - rc_head_t'(smax_last);
-  assign limit_2 = q1_head_2_q - rc_head_t'(smax_last);
+
+  // A size below both the rate and the room limit is below their minimum. The minimums come
+  // from registers, and the size of group n - 1 is added to each QP's size rather than taken
+  // from the limit, which keeps a wide subtract out of the loop through smax_last_q.
+  assign head_1 = head_min(q1_head_rate_1_q, q1_head_room_1_q);
+  assign head_before_last = head_min(
+      head_min(q1_head_rate_c_q, q1_head_room_c_q), head_min(q1_head_rate_2_q, q1_head_room_2_q)
+  );
 
   always_comb begin
     for (int qp = 0; qp < NumQp; qp++) begin
-      qp_ok[qp] = q1_fit_q[qp] && (QpW'(qp) >= q1_qp_start_q) &&
-          (rc_head_t'(q1_smax_q[qp]) <= limit_rate_c) &&
-          (rc_head_t'(q1_smax_q[qp]) <= limit_room_c) && (rc_head_t'(q1_smax_q[qp]) <= limit_2);
+      smax_pair[qp] = (SmaxW + 1)'(smax_row_now[qp]) + (SmaxW + 1)'(smax_last);
+      qp_ok[qp] = (QpW'(qp) <= q1_qp_max_q) && (QpW'(qp) >= q1_qp_start_q) &&
+          (rc_head_t'(smax_row_now[qp]) <= head_1) &&
+          (rc_head_t'(smax_pair[qp]) <= head_before_last);
     end
   end
 
@@ -765,12 +790,12 @@ module udc_rc
     for (int qp = 0; qp < NumQp; qp++) begin
       qp_pick[qp] = qp_ok[qp] && !(|(qp_ok & ((NumQp'(1) << qp) - NumQp'(1))));
       qp_pick_value |= qp_pick[qp] ? QpW'(qp) : '0;
-      smax_pick_value |= qp_pick[qp] ? q1_smax_q[qp] : '0;
+      smax_pick_value |= qp_pick[qp] ? smax_row_now[qp] : '0;
     end
   end
 
   assign qp_issue   = (|qp_ok) ? qp_pick_value : q1_qp_max_q;
-  assign smax_issue = (|qp_ok) ? smax_pick_value : q1_qpmax_size_q;
+  assign smax_issue = (|qp_ok) ? smax_pick_value : smax_at_qpmax(q1_units_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -792,18 +817,23 @@ module udc_rc
     end
   end
 
+  // Margins of the group in stage 1
+  // They are formed from the stage 1 registers rather than ahead of them, which keeps a
+  // subtract and a saturation off the request input. The next request reads them as group
+  // n - 1.
+  assign prev_rate_margin = saturate(q1_rate_sum_q - q1_removal_q);
+  assign prev_room_margin = saturate(q1_room_q - q1_removal_q);
+
   // Record of group n for its size
   rc_record_t                 record_now;
   rc_record_t [RingDepth-1:0] record_q;
 
   always_comb begin
-    record_now.cap          = q1_cap_q;
-    record_now.rate_sum     = q1_rate_sum_q;
-    record_now.room         = q1_room_q;
-    record_now.removal      = q1_removal_q;
-    record_now.rate_margin  = q1_rate_margin_q;
-    record_now.room_margin  = q1_room_margin_q;
-    record_now.removal_over = (q1_removal_q > q1_cap_q);
+    record_now.rate_sum    = q1_rate_sum_q;
+    record_now.room        = q1_room_q;
+    record_now.removal     = q1_removal_q;
+    record_now.rate_margin = prev_rate_margin;
+    record_now.room_margin = prev_room_margin;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -824,10 +854,9 @@ module udc_rc
   logic       [        RingW-1:0] size_ptr_q;
   rc_record_t                     size_record;
   rc_bits_t                       c_q;
-  rc_bits_t                       c_prev;
   rc_bits_t                       fill_base;
   rc_bits_t                       stuff_base;
-  rc_bits_t                       cap_base;
+  logic                           removal_over;
   rc_bits_t                       rate_base;
   rc_bits_t                       room_base;
   rc_bits_t                       c_sum;
@@ -844,20 +873,24 @@ module udc_rc
   assign size_zero_flags = size_set.start_flags;
   assign size_record = record_q[size_ptr_q];
 
-  assign c_prev = size_first ? '0 : c_q;
-  assign fill_base = c_prev - size_record.removal;
-  assign stuff_base = size_record.removal - c_prev;
-  assign cap_base = size_record.cap - c_prev;
-  assign rate_base = size_record.rate_sum - c_prev;
-  assign room_base = size_record.room - c_prev;
+  // The first group of a slice starts from C(-1) = 0. Both cases are formed from registers, and
+  // the slice flag of the tag input only picks one.
+  assign fill_base = size_first ? -size_record.removal : c_q - size_record.removal;
+  assign stuff_base = size_first ? size_record.removal : size_record.removal - c_q;
+  assign rate_base = size_first ? size_record.rate_sum : size_record.rate_sum - c_q;
+  assign room_base = size_first ? size_record.room : size_record.room - c_q;
 
-  assign c_sum = c_prev + rc_bits_t'(pred_rc_size);
+  assign c_sum = size_first ? rc_bits_t'(pred_rc_size) : c_q + rc_bits_t'(pred_rc_size);
   assign fill_now = fill_base + rc_bits_t'(pred_rc_size);  // F(n) before stuffing
   assign stuff_diff = stuff_base - rc_bits_t'(pred_rc_size);
   assign stuff_take = (stuff_diff > 0);
   assign stuff_now = stuff_take ? StuffW'(stuff_diff) : '0;
   assign c_next = stuff_take ? size_record.removal : c_sum;
-  assign over_now = stuff_take ? size_record.removal_over : (cap_base < rc_bits_t'(pred_rc_size));
+  // cap(n) = min(R(n), E(n)) is exceeded when either bound is.
+  assign removal_over = (size_record.removal > size_record.rate_sum) ||
+      (size_record.removal > size_record.room);
+  assign over_now = stuff_take ? removal_over :
+      (rate_base < rc_bits_t'(pred_rc_size)) || (room_base < rc_bits_t'(pred_rc_size));
 
   // F(n) = C(n) - R(n - K) against every threshold. A stuffed group has F(n) = 0, which only
   // the zero thresholds pass, and its unstuffed fill is negative and passes none.

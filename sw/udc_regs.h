@@ -91,8 +91,8 @@
 #define UDC_CODE_BPP            7u
 #define UDC_CODE_FORCED_SIZE    8u
 #define UDC_CODE_LATENCY        9u
-#define UDC_CODE_RATE_BUFFER    10u
-#define UDC_CODE_UNSUPPORTED    11u
+#define UDC_CODE_RATE_BUFFER    10u  /* reserved, never raised */
+#define UDC_CODE_UNSUPPORTED    11u  /* reserved, never raised */
 
 /* DERIVATION TIMING
  * Cycles from the access phase of the COMMIT write to the end of its derivation.

@@ -86,14 +86,26 @@ tns=$(awk '/^SETUP/ {s = 1} s && /^tns/ {print $NF; exit}' "$out/sta.log")
 hold=$(awk '/^HOLD/ {s = 1} s && /^worst slack/ {print $NF; exit}' "$out/sta.log")
 cells=$(awk '/cells$/ && !c {print $1; c = 1}' "$out/stat.txt")
 area=$(awk '/Chip area/ {print $NF; exit}' "$out/stat.txt")
+if [[ -n ${SYN_UNITS:-} ]]; then
+  cells=$(awk -v top="$top" '$1 == top {print $2}' "$out/units.txt")
+  area=$(awk -v top="$top" '$1 == top {print $4}' "$out/units.txt")
+fi
 if [[ -z $setup || -z $hold || -z $cells ]]; then
   echo "SYNTH FAIL: no timing or cell count found, see $out/sta.log and $out/stat.txt" >&2
   exit 1
 fi
 
 echo "synth: $top cells $cells area ${area:-?} um^2"
+if [[ -n ${SYN_UNITS:-} ]]; then
+  echo "synth: cells and flops per module, with its submodules (hierarchy kept)"
+  sort -k2 -nr "$out/units.txt" | awk '{printf "synth:   %-44s %7d %6d\n", $1, $2, $3}'
+fi
 echo "synth: $top worst setup slack $setup ps (tns ${tns:-?}), worst hold slack $hold ps"
 echo "synth: netlist $out/$top.v, paths in $out/setup.rpt"
+if [[ -n ${SYN_UNITS:-} ]]; then
+  echo "SYNTH UNITS: cells counted; the timing above is of the unflattened netlist and is not judged"
+  exit 0
+fi
 if awk -v s="$setup" 'BEGIN {exit !(s < 0)}'; then
   echo "SYNTH FAIL: $top misses 1876 ps by ${setup#-} ps"
   exit 1

@@ -32,7 +32,12 @@ hierarchy -check -top $top
 # GENERIC SYNTHESIS
 # Carry chains map to Kogge-Stone adders, as in the layout flow.
 set synth_args [list -noabc -extra-map $flow_home/platforms/common/lcu_kogge_stone.v]
-synth -top $top -flatten -run :fine {*}$synth_args
+
+# SYN_UNITS keeps the hierarchy so that every unit's cells can be counted. Each module is then
+# mapped on its own, so its timing is not the flat run's.
+set keep_units [expr {[info exists ::env(SYN_UNITS)] && $::env(SYN_UNITS) ne ""}]
+set flatten_args [expr {$keep_units ? {} : {-flatten}}]
+synth -top $top {*}$flatten_args -run :fine {*}$synth_args
 
 # The layout flow refuses a flop memory over this size.
 set memory_max_bits 4096
@@ -81,3 +86,30 @@ if {![regexp {Found and reported 0 problems} $report]} {
 }
 tee -o $out/stat.txt stat {*}$lib_args
 write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
+
+# CELLS PER UNIT
+# Every module is flattened on its own copy of the mapped design and counted with its
+# submodules.
+if {$keep_units} {
+  design -save mapped
+  set units [open $out/units.txt w]
+  foreach module [split [string trim [tee -q -s result.string select -list-mod]] "\n"] {
+    design -load mapped
+    hierarchy -top $module
+    flatten -noscopeinfo
+    set report [tee -q -s result.string stat {*}$lib_args]
+    if {![regexp {(\d+)\s+\S+\s+cells\n} $report -> cells]} {
+      puts "SYNTH FAIL: no cell count for $module"
+      exit 1
+    }
+    set flops 0
+    foreach {line count cell} [regexp -all -inline {\n\s*(\d+)\s+\S+\s+(\S*DFF\S*)} $report] {
+      incr flops $count
+    }
+    set area ?
+    regexp {Chip area[^:]*:\s*([0-9.]+)} $report -> area
+    puts $units "$module $cells $flops $area"
+  }
+  close $units
+  design -load mapped
+}

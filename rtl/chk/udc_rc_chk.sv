@@ -18,7 +18,8 @@ module udc_rc_chk
     input logic                       rc_stat_overflow,
     input logic          [GroupW-1:0] cur_group,
     input logic signed   [   RcW-1:0] c_next,
-    input logic signed   [   RcW-1:0] size_cap,
+    input logic signed   [   RcW-1:0] size_rate_sum,
+    input logic signed   [   RcW-1:0] size_room,
     input logic signed   [   RcW-1:0] size_removal
 );
 
@@ -70,6 +71,7 @@ module udc_rc_chk
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed   [     RcW-1:0]              line_budget;
   logic signed   [     RcW-1:0]              slice_budget;
+  logic signed   [     RcW-1:0]              size_cap;
 
   // The counters wrap, so only their differences are compared.
   assign open_now = req_count_q - size_count_q;
@@ -78,6 +80,8 @@ module udc_rc_chk
                      pred_rc_qp_req_tag.group == last_group_q + GroupW'(1)) ||
       (pred_rc_qp_req_tag.line_first && last_line_last_q &&
        pred_rc_qp_req_tag.line == last_line_q + LineW'(1));
+
+  assign size_cap = (size_rate_sum <= size_room) ? size_rate_sum : size_room;
 
   // Line and slice budgets of the group in the size stage
   assign size_cfg = cfg_sets[pred_rc_size_tag.set_id];
@@ -308,6 +312,7 @@ bind udc_rc udc_rc_chk u_rc_chk (
     .rc_stat_overflow    (rc_stat_overflow),
     .cur_group           (cur_group),
     .c_next              (c_next),
-    .size_cap            (size_record.cap),
+    .size_rate_sum       (size_record.rate_sum),
+    .size_room           (size_record.room),
     .size_removal        (size_record.removal)
 );
