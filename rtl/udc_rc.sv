@@ -93,7 +93,7 @@ module udc_rc
     rc_bits_t room_start_last;  // last slice row of an odd 4:2:0 picture, one column
     rc_head_t room_start_sat;
     rc_head_t room_start_last_sat;
-    logic [ChromaSets-1:0][IncW-1:0] line_step;  // by the line's chroma components
+    logic [ChromaSets-1:0][IncW-1:0] line_step;  // first group of a line, by its components
   } rc_derived_t;
 
   // The request side and the size side run apart by up to three groups. They meet in two
@@ -347,8 +347,9 @@ module udc_rc
     result.room_start_sat = saturate(result.room_start);
     result.room_start_last_sat = saturate(result.room_start_last);
 
-    // Line start steps, B - Z(line) and the first group. Validation keeps B - Z(line) at X or
-    // more with several columns, so the step is positive and within a chunk and a group.
+    // Steps of E at the first group of a line. With several columns that is B - Z(line) and the
+    // group, and validation keeps B - Z(line) at X or more, so the step is positive and within a
+    // chunk and a group. With one column it is the group alone.
     line_bits = rc_bits_t'(set.chunk_size) << 3;
     luma_floor = (rc_bits_t'(set.groups) << 3) - rc_bits_t'(set.groups);
     unit_floor = (rc_bits_t'(extra_units) << 3) + (rc_bits_t'(extra_units) << 1);
@@ -363,7 +364,11 @@ module udc_rc
       end else begin
         line_floor = luma_floor + (comps[0] ? unit_floor : '0) + (comps[1] ? unit_floor : '0);
       end
-      result.line_step[comps] = IncW'(line_bits - line_floor + first_size);
+      if (set.multi_col) begin
+        result.line_step[comps] = IncW'(line_bits - line_floor + first_size);
+      end else begin
+        result.line_step[comps] = IncW'(first_size);
+      end
     end
     return result;
   endfunction
@@ -578,7 +583,7 @@ module udc_rc
 
     always_comb begin
       view.unit_set = units_of(set_q[set].chroma, pred_rc_qp_req_tag);
-      if (set_q[set].multi_col && pred_rc_qp_req_tag.line_first) begin
+      if (pred_rc_qp_req_tag.line_first) begin
         view.room_inc = derived_q[set].line_step[pred_rc_qp_req_tag.chroma_lines];
       end else begin
         view.room_inc = IncW'(smax_at_qpmax(view.unit_set));
