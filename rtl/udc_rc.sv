@@ -602,7 +602,7 @@ module udc_rc
     assign set_view[set] = view;
   end
 
-  // Rate, cap and margins of group n
+  // Rate, removal and room of group n
   assign req_room_inc = req_view.room_inc;
   assign req_rate = req_first ? req_view.rate_q : cur_rate;
   assign req_rate_sum = req_first ? rc_bits_t'(req_view.rate_q) : rc_bits_t'(cur_sum);
@@ -634,6 +634,7 @@ module udc_rc
 
   // Guard terms: Y projected over groups n - 2 and n - 1 against cap(n)
   assign smax_before_last = index_below_two ? '0 : (q1_valid_q ? smax_last_q : smax_prev_q);
+
   // The rate and the increment of group n come from the tag late, so they are added last.
   assign base_rate_c = prior_rate_slack + rc_head_t'(rate_pair) - rc_head_t'(smax_before_last);
   assign base_room_c = prior_room_slack + rc_head_t'(room_inc_pair) - rc_head_t'(smax_before_last);
