@@ -42,7 +42,6 @@ module udc_rc
   localparam int unsigned ChromaSets = 4;  // chroma_lines values
   localparam int unsigned SingleCol = 1;
   localparam int unsigned LumaMidBits = 4;  // flag, '10' and '0'
-  localparam int unsigned SubUnitPad = 10;
 
   typedef logic signed [RcW-1:0] rc_bits_t;
   typedef logic signed [HeadW-1:0] rc_head_t;
@@ -157,7 +156,7 @@ module udc_rc
       chroma_width = depth - (qp + 1) / 2;
       luma_bits    = LumaMidBits + 3 * luma_width;
       unit_full    = (3 * chroma_width > MinUnitBits) ? 3 * chroma_width : MinUnitBits;
-      unit_sub     = (3 * chroma_width > SubUnitPad) ? 3 * chroma_width : SubUnitPad;
+      unit_sub     = (3 * chroma_width > MinSubUnitBits) ? 3 * chroma_width : MinSubUnitBits;
       if (chroma_width < 1) begin
         row[qp] = '0;
       end else begin
@@ -219,8 +218,8 @@ module udc_rc
     case (unit_set)
       UnitsFull:   return SmaxW'(LumaMidBits + 3 + 2 * MinUnitBits);
       UnitsLuma:   return SmaxW'(LumaMidBits + 3);
-      UnitsOneSub: return SmaxW'(LumaMidBits + 3 + SubUnitPad);
-      default:     return SmaxW'(LumaMidBits + 3 + 2 * SubUnitPad);
+      UnitsOneSub: return SmaxW'(LumaMidBits + 3 + MinSubUnitBits);
+      default:     return SmaxW'(LumaMidBits + 3 + 2 * MinSubUnitBits);
     endcase
   endfunction
 
@@ -858,7 +857,8 @@ module udc_rc
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [NumThresholds-1:0] size_zero_flags;
   logic       [        RingW-1:0] size_ptr_q;
-  rc_record_t                     size_record;
+  logic       [        RingW-1:0] head_ptr_next;
+  rc_record_t                     size_record_q;
   rc_bits_t                       c_q;
   rc_bits_t                       fill_base;
   rc_bits_t                       stuff_base;
@@ -877,24 +877,39 @@ module udc_rc
   assign size_first = pred_rc_size_tag.slice_first;
   assign size_set = set_q[pred_rc_size_tag.set_id];
   assign size_zero_flags = size_set.start_flags;
-  assign size_record = record_q[size_ptr_q];
+
+  // Head of the record ring
+  // The record of the next size is held in its own register, from the ring when the head moves
+  // on or from stage 1 when that writes the head entry. The size stage then starts from one
+  // register and not from a ring read.
+  assign head_ptr_next = pred_rc_size_valid ? size_ptr_q + RingW'(1) : size_ptr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_record_q <= '0;
+    end else if (q1_valid_q && (q1_ptr_q == head_ptr_next)) begin
+      size_record_q <= record_now;
+    end else if (pred_rc_size_valid) begin
+      size_record_q <= record_q[head_ptr_next];
+    end
+  end
 
   // The first group of a slice starts from C(-1) = 0. Both cases are formed from registers, and
   // the slice flag of the tag input only picks one.
-  assign fill_base = size_first ? -size_record.removal : c_q - size_record.removal;
-  assign stuff_base = size_first ? size_record.removal : size_record.removal - c_q;
-  assign rate_base = size_first ? size_record.rate_sum : size_record.rate_sum - c_q;
-  assign room_base = size_first ? size_record.room : size_record.room - c_q;
+  assign fill_base = size_first ? -size_record_q.removal : c_q - size_record_q.removal;
+  assign stuff_base = size_first ? size_record_q.removal : size_record_q.removal - c_q;
+  assign rate_base = size_first ? size_record_q.rate_sum : size_record_q.rate_sum - c_q;
+  assign room_base = size_first ? size_record_q.room : size_record_q.room - c_q;
 
   assign c_sum = size_first ? rc_bits_t'(pred_rc_size) : c_q + rc_bits_t'(pred_rc_size);
   assign fill_now = fill_base + rc_bits_t'(pred_rc_size);  // F(n) before stuffing
   assign stuff_diff = stuff_base - rc_bits_t'(pred_rc_size);
   assign stuff_take = (stuff_diff > 0);
   assign stuff_now = stuff_take ? StuffW'(stuff_diff) : '0;
-  assign c_next = stuff_take ? size_record.removal : c_sum;
+  assign c_next = stuff_take ? size_record_q.removal : c_sum;
   // cap(n) = min(R(n), E(n)) is exceeded when either bound is.
-  assign removal_over = (size_record.removal > size_record.rate_sum) ||
-      (size_record.removal > size_record.room);
+  assign removal_over = (size_record_q.removal > size_record_q.rate_sum) ||
+      (size_record_q.removal > size_record_q.room);
   assign over_now = stuff_take ? removal_over :
       (rate_base < rc_bits_t'(pred_rc_size)) || (room_base < rc_bits_t'(pred_rc_size));
 
@@ -905,8 +920,8 @@ module udc_rc
       result_now.flags[i] = size_zero_flags[i] || (fill_now >= rc_bits_t'(size_set.thresh[i]));
     end
     if (stuff_take) begin
-      result_now.rate_slack = size_record.rate_margin;
-      result_now.room_slack = size_record.room_margin;
+      result_now.rate_slack = size_record_q.rate_margin;
+      result_now.room_slack = size_record_q.room_margin;
     end else begin
       result_now.rate_slack = saturate(rate_base - rc_bits_t'(pred_rc_size));
       result_now.room_slack = saturate(room_base - rc_bits_t'(pred_rc_size));

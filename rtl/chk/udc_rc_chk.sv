@@ -312,7 +312,7 @@ bind udc_rc udc_rc_chk u_rc_chk (
     .rc_stat_overflow    (rc_stat_overflow),
     .cur_group           (cur_group),
     .c_next              (c_next),
-    .size_rate_sum       (size_record.rate_sum),
-    .size_room           (size_record.room),
-    .size_removal        (size_record.removal)
+    .size_rate_sum       (size_record_q.rate_sum),
+    .size_room           (size_record_q.room),
+    .size_removal        (size_record_q.removal)
 );
