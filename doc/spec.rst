@@ -634,8 +634,9 @@ bpp    Width   Note
 12     32
 =====  ======  ========================================================
 
-The gaps at 6 bpp come from the rounding of ``G = ceil(L / 3)`` against
-``B``. A width that is a multiple of 12 wastes no group. With one column the
+The gaps at 6 bpp come from a short last group, which costs a whole ``Smin``
+but brings less than a whole group's share of ``B``. Widths that are
+multiples of 12 have no short group and pass from 528 on. With one column the
 reserve is spread over the whole slice, and at 6 bpp a slice of height 8
 passes from a width of 72.
 
