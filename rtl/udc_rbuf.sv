@@ -116,12 +116,16 @@ module udc_rbuf
   // buffer that the lag budget leaves to the schedule. Those bits fit while
   // the stored bits, less the written bits not yet due, stay within
   // lag + Bint + 64, so the stop trips once the link falls behind its lag
-  // budget. It also trips when the slice records run short.
+  // budget. It also trips when the slice records run short. Both raise
+  // UNDERFLOW.
   //
-  // The budget is taken from the sets of the oldest stored slice and of the
-  // slice being written, the smaller one when both exist. Between slices the
-  // write pointer names a record that does not exist yet, so its set is not
-  // used then.
+  // A slice of a new set can start while the bytes of the previous frame
+  // are still stored, up to that frame's interleave backlog, which may
+  // exceed the new set's budget. The input is then held until the backlog
+  // fits, because the new slice may fill its own window at once. The link
+  // is within its lag budget, so this hold raises no UNDERFLOW. Between
+  // slices the write pointer names a record that does not exist yet, so its
+  // set is not used then.
   logic signed [ SpaceW-1:0] set_budget     [2];
   logic signed [ SpaceW-1:0] set_budget_q   [2];
   logic signed [ SpaceW-1:0] fetch_budget;
@@ -132,23 +136,37 @@ module udc_rbuf
   logic        [RecPtrW-1:0] rec_used_due;
   logic        [RecPtrW-1:0] rec_used_fetch;
   logic                      space_stop;
+  logic                      behind;
+  logic                      hold;
   logic                      rec_stop;
   logic                      stop_q;
+  logic                      behind_q;
   logic                      underflow_q;
   logic                      stop_en;
 
-  // lag + Bint + 64 per set, with Bint = (m - 1) x chunk_size / 4 bytes rounded up.
+  // lag + Bint + 64 per set, with Bint = ceil((m - 1) x chunk_size / m) bytes.
   // A set is written at its frame's start, long before the frame's first slot,
   // so the registered budgets simply follow both sets every cycle.
   for (genvar set = 0; set < 2; set++) begin : gen_budget
-    logic [       1:0] other_cols;
-    logic [ChunkW+1:0] backlog_chunks;
-    logic [ChunkW+1:0] backlog_bytes;
+    localparam int ThirdW = ChunkW + 17;
+    localparam int ThirdScale = 21846;  // 2^16 / 3 rounded up, exact below 2^14
 
-    assign other_cols = 2'(cfg_sets[set].slice_cols - 3'd1);
-    assign backlog_chunks = (other_cols[0] ? (ChunkW + 2)'(cfg_sets[set].chunk_size) : '0)
-        + (other_cols[1] ? (ChunkW + 2)'({cfg_sets[set].chunk_size, 1'b0}) : '0);
-    assign backlog_bytes = (backlog_chunks + (ChunkW + 2)'(3)) >> 2;
+    logic [ChunkW+1:0] chunk;
+    logic [ChunkW+1:0] backlog_bytes;
+    logic [ThirdW-1:0] thirds;
+
+    assign chunk  = (ChunkW + 2)'(cfg_sets[set].chunk_size);
+    assign thirds = ThirdW'({chunk, 1'b0} + (ChunkW + 2)'(2)) * ThirdW'(ThirdScale);
+
+    always_comb begin
+      case (cfg_sets[set].slice_cols)
+        3'd2: backlog_bytes = (chunk + (ChunkW + 2)'(1)) >> 1;
+        3'd3: backlog_bytes = (ChunkW + 2)'(thirds >> 16);
+        3'd4: backlog_bytes = ((chunk << 1) + chunk + (ChunkW + 2)'(3)) >> 2;
+        default: backlog_bytes = '0;
+      endcase
+    end
+
     assign set_budget[set] = SpaceW'(cfg_sets[set].lag) + SpaceW'({backlog_bytes, 3'b000})
                              + SpaceW'(BeatBits);
 
@@ -171,15 +189,19 @@ module udc_rbuf
   assign space_stop = space_used > space_limit;
   assign rec_stop = (rec_used_due >= RecPtrW'(RecDepth - RecStopMargin)) ||
       (rec_used_fetch >= RecPtrW'(RecDepth - RecStopMargin));
-  assign stop_en = space_stop || rec_stop || stop_q || underflow_q;
+  assign behind = (space_used > fetch_budget) || rec_stop;
+  assign hold = space_stop && !behind;
+  assign stop_en = space_stop || rec_stop || stop_q || behind_q || underflow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stop_q      <= 1'b0;
+      behind_q    <= 1'b0;
       underflow_q <= 1'b0;
     end else if (stop_en) begin
-      stop_q      <= space_stop || rec_stop;
-      underflow_q <= (space_stop || rec_stop) && !stop_q;
+      stop_q      <= behind || hold;
+      behind_q    <= behind;
+      underflow_q <= behind && !behind_q;
     end
   end
 

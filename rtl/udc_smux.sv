@@ -233,7 +233,7 @@ module udc_smux
     end
   end
 
-  assign sq_en = sq_push || (sq_pop != '0);
+  assign sq_en = sq_push || (sq_pop != '0) || sq_write_back;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,6 +248,69 @@ module udc_smux
   assign sq_count   = sq_wr_q - sq_rd_q;
   assign sq_rd_next = sq_rd_q[StepPtrW-2:0] + (StepPtrW - 1)'(1);
   assign sq_space   = sq_count != StepPtrW'(StepDepth);
+
+  // HEAD REGISTERS
+  // The two oldest steps are kept in flops as well, so the plan does not
+  // start behind the read mux of the queue. Each cycle they take the entries
+  // the pointer will name next, after this cycle's write-back and push.
+  step_t                sq_head_q;
+  step_t                sq_next_q;
+  step_t                sq_head_d;
+  step_t                sq_next_d;
+  step_t                sq_third;
+  step_t                sq_fourth;
+  logic  [StepPtrW-2:0] sq_rd_third;
+  logic  [StepPtrW-2:0] sq_rd_fourth;
+  logic  [StepPtrW-2:0] sq_push_addr;
+  step_t                sq_head_kept;
+  step_t                sq_next_kept;
+
+  assign sq_rd_third = sq_rd_q[StepPtrW-2:0] + (StepPtrW - 1)'(2);
+  assign sq_rd_fourth = sq_rd_q[StepPtrW-2:0] + (StepPtrW - 1)'(3);
+  assign sq_push_addr = sq_wr_q[StepPtrW-2:0];
+  assign sq_third     = (sq_push && (sq_push_addr == sq_rd_third)) ? sq_push_entry :
+                        sq_mem_q[sq_rd_third];
+  assign sq_fourth    = (sq_push && (sq_push_addr == sq_rd_fourth)) ? sq_push_entry :
+                        sq_mem_q[sq_rd_fourth];
+
+  always_comb begin
+    sq_head_kept = sq_head_q;
+    sq_next_kept = sq_next_q;
+    if (sq_push && (sq_push_addr == sq_rd_q[StepPtrW-2:0])) begin
+      sq_head_kept = sq_push_entry;
+    end
+    if (sq_push && (sq_push_addr == sq_rd_next)) begin
+      sq_next_kept = sq_push_entry;
+    end
+    if (sq_write_back && (sq_back_addr == sq_rd_q[StepPtrW-2:0])) begin
+      sq_head_kept = sq_back_entry;
+    end
+    if (sq_write_back && (sq_back_addr == sq_rd_next)) begin
+      sq_next_kept = sq_back_entry;
+    end
+
+    case (sq_pop)
+      2'd1: begin
+        sq_head_d = sq_next_kept;
+        sq_next_d = sq_third;
+      end
+      2'd2: begin
+        sq_head_d = sq_third;
+        sq_next_d = sq_fourth;
+      end
+      default: begin
+        sq_head_d = sq_head_kept;
+        sq_next_d = sq_next_kept;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (sq_en) begin
+      sq_head_q <= sq_head_d;
+      sq_next_q <= sq_next_d;
+    end
+  end
 
   // OUTPUT PLAN
   // Each cycle takes the next four requested words from the head step and,
@@ -274,8 +337,8 @@ module udc_smux
   logic                                      plan_slice_end;
   logic  [          LaneW:0]                 plan_count;
 
-  assign plan_head       = sq_mem_q[sq_rd_q[StepPtrW-2:0]];
-  assign plan_next       = sq_mem_q[sq_rd_next];
+  assign plan_head       = sq_head_q;
+  assign plan_next       = sq_next_q;
   assign plan_head_valid = sq_count != '0;
   assign plan_next_valid = (sq_count > StepPtrW'(1)) && !plan_head.last;
 

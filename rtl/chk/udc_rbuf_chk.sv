@@ -26,6 +26,8 @@ module udc_rbuf_chk
     input logic          [WindowCountW-1:0] window_count,
     input logic          [    BytePtrW-1:0] stored_bytes,
     input logic                             space_stop,
+    input logic                             behind,
+    input logic                             hold,
     input logic                             rec_stop,
     input logic signed   [      SpaceW-1:0] space_limit,
     input logic          [     RecPtrW-1:0] rec_tail,
@@ -222,6 +224,12 @@ module udc_rbuf_chk
       rbuf_stat_underflow |=> !rbuf_stat_underflow)
   else $error("underflow is not a pulse");
 
+  // A hold at a set change keeps the input back while the link is within
+  // its lag budget, so only a link that falls behind raises UNDERFLOW.
+  underflow_behind_a :
+  assert property (@(posedge clk) disable iff (!checking) rbuf_stat_underflow |-> $past(behind))
+  else $error("underflow while the link is within its lag budget");
+
   underflow_with_stop_a :
   assert property (@(posedge clk) disable iff (!checking) rbuf_stat_underflow |-> rbuf_ife_stop)
   else $error("underflow without a stop");
@@ -241,6 +249,9 @@ module udc_rbuf_chk
   record_stop_c :
   cover property (@(posedge clk) disable iff (!checking) rec_stop);
 
+  set_hold_c :
+  cover property (@(posedge clk) disable iff (!checking) hold);
+
 endmodule
 
 bind udc_rbuf udc_rbuf_chk u_rbuf_chk (
@@ -258,6 +269,8 @@ bind udc_rbuf udc_rbuf_chk u_rbuf_chk (
     .window_count        (window_count),
     .stored_bytes        (stored_bytes),
     .space_stop          (space_stop),
+    .behind              (behind),
+    .hold                (hold),
     .rec_stop            (rec_stop),
     .space_limit         (space_limit),
     .rec_tail            (rec_tail),
