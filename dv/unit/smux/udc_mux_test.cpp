@@ -12,12 +12,13 @@ namespace {
 
 constexpr int kIdleSlotCycles = 3;
 constexpr int kOfferDelay = 20;  // loop exit to the slot's bytes in rbuf_pkt_count
+constexpr int kFrameStartStall = 1000;  // link stall from each later frame's first group
 
 // SCENARIOS
 // Group lengths and substream bits come from the model encoder's slices, or are drawn
 // with the model's rate controller so that every slice keeps its budget.
 enum class Source { Model, Random, Min, Max };
-enum class Link { Ready, Random, Stalls };
+enum class Link { Ready, Random, Stalls, FrameStart };
 
 struct FrameSpec {
   int set;
@@ -109,6 +110,18 @@ std::vector<Scenario> scenarios() {
                   10,
                   0,
                   100});
+  // A set with a large interleave backlog before the set with the smallest lag budget.
+  // The link stalls as each later frame starts, so the backlog of the frame before
+  // outgrows the new set's budget but not its own: a hold without UNDERFLOW.
+  list.push_back({"mux_small_lag",
+                  {{0, with_columns(make_config(1024, 12, 192, false, 8, 1), 4), Source::Max, Content::Natural},
+                   {1, make_config(1024, 12, 192, false, 8, 1), Source::Max, Content::Natural},
+                   {0, with_columns(make_config(1024, 12, 192, false, 8, 1), 4), Source::Random, Content::Natural},
+                   {1, make_config(1024, 12, 192, false, 8, 1), Source::Max, Content::Natural}},
+                  Link::FrameStart,
+                  5,
+                  50,
+                  0});
   // Slices of odd byte counts end inside a fetch, and a stalled link then takes a beat a cycle.
   list.push_back({"mux_odd_ends",
                   {{0, make_config(20, 8, 130, false, 9, 6), Source::Random, Content::Natural},
@@ -175,7 +188,8 @@ class MuxTest {
   void take_bytes(uint64_t cycle);
   void count_slot(uint64_t cycle, int group_slice);
   void check_offer(uint64_t cycle);
-  void check_stop(uint64_t cycle);
+  long due_backlog(uint64_t cycle) const;
+  void check_stop(uint64_t cycle, bool underflow);
 
   const Scenario& sc_;
   Args args_;
@@ -201,6 +215,8 @@ class MuxTest {
   long zero_words_ = 0;
   long stop_cycles_ = 0;
   bool stop_prev_ = false;
+  long stop_rises_ = 0;
+  long underflows_ = 0;
   long stall_cycles_ = 0;
   int stall_left_ = 0;
 
@@ -266,10 +282,8 @@ void MuxTest::check_offer(uint64_t cycle) {
   }
 }
 
-// The rate buffer absorbs a link that falls behind by up to the lag budget, so the
-// input may stop only once the due bytes not yet taken exceed it. Across a set change
-// the smaller budget of the head slice's and the newest slice's frames applies.
-void MuxTest::check_stop(uint64_t cycle) {
+// Due bytes not yet taken, from the head of the stream
+long MuxTest::due_backlog(uint64_t cycle) const {
   long backlog = 0;
   size_t slice = 0;
   for (size_t pos = byte_pos_; pos < byte_stream_.size(); ++pos) {
@@ -280,14 +294,29 @@ void MuxTest::check_stop(uint64_t cycle) {
     if (cycle < slot_cycles_[slice][index] + kOfferDelay) break;
     ++backlog;
   }
+  return backlog;
+}
+
+// The rate buffer absorbs a link that falls behind by up to the lag budget on top of
+// the interleave backlog, which this bench cannot tell from a stall. So the input may
+// stop only once the due bytes not taken exceed lag + Bint. Across a set change the
+// smaller allowance of the head slice's and the newest slice's frames applies to the
+// stop, and UNDERFLOW needs the head slice's own allowance to be exceeded.
+void MuxTest::check_stop(uint64_t cycle, bool underflow) {
+  const long backlog = due_backlog(cycle);
   size_t head = 0;
   while (static_cast<long>(byte_pos_) >= byte_slice_end_[head]) ++head;
   const size_t newest = slot_cycles_.empty() ? head : slot_cycles_.size() - 1;
-  const int lag = std::min(frames_[slices_[head].frame].drv.lag, frames_[slices_[newest].frame].drv.lag);
+  const udc::Derived& head_drv = frames_[slices_[head].frame].drv;
+  const udc::Derived& newest_drv = frames_[slices_[newest].frame].drv;
+  const int head_allowance = head_drv.lag + head_drv.Bint;
+  const int allowance = std::min(head_allowance, newest_drv.lag + newest_drv.Bint);
+  const std::string what = underflow ? "rbuf_stat_underflow" : "rbuf_ife_stop";
+  const int limit = underflow ? head_allowance : allowance;
   verdict_.count_check();
-  if (8 * backlog <= lag)
-    verdict_.error(cycle, "rbuf_ife_stop raised with " + std::to_string(8 * backlog) +
-                              " due bits not taken, within the lag budget of " + std::to_string(lag));
+  if (8 * backlog <= limit)
+    verdict_.error(cycle, what + " raised with " + std::to_string(8 * backlog) +
+                              " due bits not taken, within lag + Bint of " + std::to_string(limit));
 }
 
 void MuxTest::finish_slice(SliceData& s, const Frame& frame, const udc::SlicePlan& plan) {
@@ -531,6 +560,13 @@ void MuxTest::take_bytes(uint64_t cycle) {
   switch (sc_.link) {
     case Link::Ready: break;
     case Link::Random: take = static_cast<int>(rng_() % (offered + 1)); break;
+    case Link::FrameStart:
+      if (stall_left_ > 0) {
+        --stall_left_;
+        take = 0;
+        ++stall_cycles_;
+      }
+      break;
     case Link::Stalls:
       if (stall_left_ == 0 && rng_() % 400 == 0) stall_left_ = 100 + static_cast<int>(rng_() % 2500);
       if (stall_left_ > 0) {
@@ -617,7 +653,14 @@ int MuxTest::run() {
     clock_.settle();
     const bool stop = top_->rbuf_ife_stop;
     if (stop) ++stop_cycles_;
-    if (stop && !stop_prev_) check_stop(cycle);
+    if (stop && !stop_prev_) {
+      ++stop_rises_;
+      check_stop(cycle, false);
+    }
+    if (top_->rbuf_stat_underflow) {
+      ++underflows_;
+      check_stop(cycle, true);
+    }
     stop_prev_ = stop;
 
     // GROUP SLOTS
@@ -640,6 +683,7 @@ int MuxTest::run() {
       const Tag& tag = slice->tags[groups_[next].second];
       count_slot(cycle, groups_[next].first);
       if (tag.group.slice_last) finished_ = groups_[next].first + 1;
+      if (sc_.link == Link::FrameStart && tag.frame_first && slice->frame > 0) stall_left_ = kFrameStartStall;
       top_->pred_rbuf_slot_valid = 1;
       top_->pred_rbuf_slot_tag = pack_tag(tag);
       ec_queue.push_back({cycle + ec_latency, next});
@@ -696,7 +740,8 @@ int MuxTest::run() {
   }
   verdict_.note(std::to_string(total) + " groups, " + std::to_string(word_stream_.size()) + " mux words (" +
                 std::to_string(zero_words_) + " past a substream end), " + std::to_string(byte_stream_.size()) +
-                " bytes, " + std::to_string(stop_cycles_) + " stop cycles, " +
+                " bytes, " + std::to_string(stop_cycles_) + " stop cycles in " + std::to_string(stop_rises_) + " stops (" +
+                std::to_string(underflows_) + " underflows), " +
                 std::to_string(stall_cycles_) + " link stalls");
   return verdict_.finish();
 }
