@@ -193,6 +193,8 @@ module udc_pkt
   logic                             line_last_d;
 
   udc_cfg_t                         frame_cfg;
+  logic           [            2:0] frame_cols;
+  logic           [     ChunkW-1:0] frame_chunk;
   logic           [            2:0] start_cols;
   logic           [     ChunkW-1:0] start_chunk;
   logic           [ PicHeightW-1:0] start_lines;
@@ -214,11 +216,36 @@ module udc_pkt
   logic                             phase_en;
   logic                             line_state_en;
 
+  // The fields that steer the lines are copied per set, which takes the
+  // configuration registers off those paths. A frame can start at the queue
+  // head in the very cycle its copy becomes current, so the copy must not get
+  // a second stage. The header reads the set itself, which stays unchanged
+  // while its frame is sent.
+  logic           [            2:0] set_cols_q    [2];
+  logic           [     ChunkW-1:0] set_chunk_q   [2];
+  logic           [ PicHeightW-1:0] set_lines_q   [2];
+
+  for (genvar set = 0; set < 2; set++) begin : gen_set
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        set_cols_q[set]  <= '0;
+        set_chunk_q[set] <= '0;
+        set_lines_q[set] <= '0;
+      end else begin
+        set_cols_q[set]  <= cfg_sets[set].slice_cols;
+        set_chunk_q[set] <= cfg_sets[set].chunk_size;
+        set_lines_q[set] <= cfg_sets[set].pic_height;
+      end
+    end
+  end
+
   assign frame_cfg = cfg_sets[frame_set_q];
-  assign start_cols = cfg_sets[queue_set_q[0]].slice_cols;
-  assign start_chunk = cfg_sets[queue_set_q[0]].chunk_size;
-  assign start_lines = cfg_sets[queue_set_q[0]].pic_height;
-  assign last_col = ColW'(frame_cfg.slice_cols - 3'd1);
+  assign frame_cols = set_cols_q[frame_set_q];
+  assign frame_chunk = set_chunk_q[frame_set_q];
+  assign start_cols = set_cols_q[queue_set_q[0]];
+  assign start_chunk = set_chunk_q[queue_set_q[0]];
+  assign start_lines = set_lines_q[queue_set_q[0]];
+  assign last_col = ColW'(frame_cols - 3'd1);
   assign next_col = col_q + ColW'(1);
 
   // BEAT FORMING
@@ -305,11 +332,11 @@ module udc_pkt
     end else if (!col_last_q) begin
       col_d        = next_col;
       col_last_d   = next_col == last_col;
-      chunk_left_d = frame_cfg.chunk_size - ChunkW'(hi_bytes);
+      chunk_left_d = frame_chunk - ChunkW'(hi_bytes);
     end else begin
       col_d        = '0;
-      col_last_d   = frame_cfg.slice_cols == 3'd1;
-      chunk_left_d = frame_cfg.chunk_size;
+      col_last_d   = frame_cols == 3'd1;
+      chunk_left_d = frame_chunk;
       lines_left_d = lines_left_q - PicHeightW'(1);
       line_last_d  = lines_left_q == PicHeightW'(2);
     end

@@ -151,9 +151,11 @@ module udc_rbuf
     localparam int ThirdW = ChunkW + 17;
     localparam int ThirdScale = 21846;  // 2^16 / 3 rounded up, exact below 2^14
 
-    logic [ChunkW+1:0] chunk;
-    logic [ChunkW+1:0] backlog_bytes;
-    logic [ThirdW-1:0] thirds;
+    logic        [ChunkW+1:0] chunk;
+    logic        [ChunkW+1:0] backlog_bytes;
+    logic        [ChunkW+1:0] backlog_bytes_q;
+    logic        [ThirdW-1:0] thirds;
+    logic signed [  LagW-1:0] lag_q;
 
     assign chunk  = (ChunkW + 2)'(cfg_sets[set].chunk_size);
     assign thirds = ThirdW'({chunk, 1'b0} + (ChunkW + 2)'(2)) * ThirdW'(ThirdScale);
@@ -167,16 +169,21 @@ module udc_rbuf
       endcase
     end
 
-    assign set_budget[set] = SpaceW'(cfg_sets[set].lag) + SpaceW'({backlog_bytes, 3'b000})
-                             + SpaceW'(BeatBits);
-
+    // The backlog and the lag are registered before the sum, so the budget
+    // takes two cycles to follow a set, well inside the settle time.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        backlog_bytes_q   <= '0;
+        lag_q             <= '0;
         set_budget_q[set] <= '0;
       end else begin
+        backlog_bytes_q   <= backlog_bytes;
+        lag_q             <= cfg_sets[set].lag;
         set_budget_q[set] <= set_budget[set];
       end
     end
+
+    assign set_budget[set] = SpaceW'(lag_q) + SpaceW'({backlog_bytes_q, 3'b000}) + SpaceW'(BeatBits);
   end
 
   assign fetch_budget = set_budget_q[fetch_set_id];

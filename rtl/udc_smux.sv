@@ -145,9 +145,30 @@ module udc_smux
   logic                                      sq_space;
   logic                                      engine_en;
 
-  assign step_mux_delay = cfg_sets[lq_head.set_id].mux_delay;
-  assign step_max_se    = cfg_sets[lq_head.set_id].max_se;
-  assign step_subs      = cfg_sets[lq_head.set_id].active_substreams;
+  // The set fields are copied per set, which takes the configuration
+  // registers off the step path. The copy is current well before a core
+  // reads a newly written set.
+  logic  [    MuxDelayW-1:0]                 set_mux_delay_q[2];
+  logic  [       MaxSeW-1:0]                 set_max_se_q   [2];
+  logic  [              1:0]                 set_subs_q     [2];
+
+  for (genvar set = 0; set < 2; set++) begin : gen_set
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        set_mux_delay_q[set] <= '0;
+        set_max_se_q[set]    <= '0;
+        set_subs_q[set]      <= '0;
+      end else begin
+        set_mux_delay_q[set] <= cfg_sets[set].mux_delay;
+        set_max_se_q[set]    <= cfg_sets[set].max_se;
+        set_subs_q[set]      <= cfg_sets[set].active_substreams;
+      end
+    end
+  end
+
+  assign step_mux_delay = set_mux_delay_q[lq_head.set_id];
+  assign step_max_se    = set_max_se_q[lq_head.set_id];
+  assign step_subs      = set_subs_q[lq_head.set_id];
   assign step_need      = LenPtrW'(step_mux_delay) + LenPtrW'(!step_initial_q);
   assign step_tail      = lq_ends_q != '0;
   assign step_ready     = (lq_count != '0) && (step_tail || (lq_count >= step_need));
