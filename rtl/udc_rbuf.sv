@@ -28,6 +28,10 @@ module udc_rbuf
   localparam int PendW = SliceBitsW + 1;  // stream bytes written and not yet due, signed
   localparam int SpaceW = SliceBitsW + 4;  // signed bit balance of the stop rule
   localparam int BeatBits = 8 * OutBytes;
+  localparam int FlightGroups = 9;  // issued before the stop, not yet at the mux, and one spare
+  localparam int RoomW = $clog2(RbufBits) + 1;
+  localparam int FlightW = MuxDelayW + 1;
+  localparam int GroupBitsW = MaxSeW + 3;  // A x maxSe plus the rate
 
   // SCHEDULE
   logic [RecPtrW-1:0] rec_tail;
@@ -119,18 +123,21 @@ module udc_rbuf
   // budget. It also trips when the slice records run short. Both raise
   // UNDERFLOW.
   //
-  // A slice of a new set can start while the bytes of the previous frame
-  // are still stored, up to that frame's interleave backlog, which may
-  // exceed the new set's budget. The input is then held until the backlog
-  // fits, because the new slice may fill its own window at once. The link
-  // is within its lag budget, so this hold raises no UNDERFLOW. Between
-  // slices the write pointer names a record that does not exist yet, so its
-  // set is not used then.
+  // A slice of a new set can start while the previous frame's bytes are
+  // still stored, due or not, and its interleave backlog alone may exceed
+  // the new set's budget. The new set's rule does not hold then, so the
+  // input is held instead when the stored bits and what the groups in
+  // flight can still write would pass Rphys. That is a hold, not a link
+  // behind its budget, so it raises no UNDERFLOW. Between slices the write
+  // pointer names a record that does not exist yet, so its set is not used
+  // then.
   logic signed [ SpaceW-1:0] set_budget     [2];
   logic signed [ SpaceW-1:0] set_budget_q   [2];
   logic signed [ SpaceW-1:0] fetch_budget;
-  logic signed [ SpaceW-1:0] write_budget;
   logic                      writing;
+  logic                      overlap;
+  logic        [  RoomW-1:0] room_limit_q   [2];
+  logic                      room_short;
   logic signed [ SpaceW-1:0] space_limit;
   logic signed [ SpaceW-1:0] space_used;
   logic        [RecPtrW-1:0] rec_used_due;
@@ -144,61 +151,118 @@ module udc_rbuf
   logic                      underflow_q;
   logic                      stop_en;
 
-  // lag + Bint + 64 per set, with Bint = ceil((m - 1) x chunk_size / m) bytes.
-  // A set is written at its frame's start, long before the frame's first slot,
-  // so the registered budgets simply follow both sets every cycle.
-  for (genvar set = 0; set < 2; set++) begin : gen_budget
+  // SET LIMITS
+  // The set fields are copied first and the limits are derived from the
+  // copies over two more stages. A set is written at its frame's start, long
+  // before the frame's first slot, so the limits simply follow both sets.
+  for (genvar set = 0; set < 2; set++) begin : gen_limit
     localparam int ThirdW = ChunkW + 17;
     localparam int ThirdScale = 21846;  // 2^16 / 3 rounded up, exact below 2^14
 
-    logic        [ChunkW+1:0] chunk;
-    logic        [ChunkW+1:0] backlog_bytes;
-    logic        [ChunkW+1:0] backlog_bytes_q;
-    logic        [ThirdW-1:0] thirds;
-    logic signed [  LagW-1:0] lag_q;
+    logic        [    ChunkW+1:0] chunk_q;
+    logic        [           2:0] cols_q;
+    logic signed [      LagW-1:0] lag_q;
+    logic        [    MaxSeW-1:0] max_se_q;
+    logic                         three_subs_q;
+    logic        [    RateQW-1:0] rate_q_q;
+    logic        [ MuxDelayW-1:0] mux_delay_q;
+    logic        [    ThirdW-1:0] thirds;
+    logic        [    ChunkW+1:0] backlog_bytes;
+    logic        [    ChunkW+1:0] backlog_bytes_q;
+    logic signed [      LagW-1:0] lag_d2_q;
+    logic        [GroupBitsW-1:0] group_bits;
+    logic        [GroupBitsW-1:0] group_bits_q;
+    logic        [   FlightW-1:0] flight_groups_q;
+    logic        [     RoomW-1:0] room_limit;
 
-    assign chunk  = (ChunkW + 2)'(cfg_sets[set].chunk_size);
-    assign thirds = ThirdW'({chunk, 1'b0} + (ChunkW + 2)'(2)) * ThirdW'(ThirdScale);
+    // set copy
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chunk_q      <= '0;
+        cols_q       <= '0;
+        lag_q        <= '0;
+        max_se_q     <= '0;
+        three_subs_q <= 1'b0;
+        rate_q_q     <= '0;
+        mux_delay_q  <= '0;
+      end else begin
+        chunk_q      <= (ChunkW + 2)'(cfg_sets[set].chunk_size);
+        cols_q       <= cfg_sets[set].slice_cols;
+        lag_q        <= cfg_sets[set].lag;
+        max_se_q     <= cfg_sets[set].max_se;
+        three_subs_q <= cfg_sets[set].active_substreams == 2'd3;
+        rate_q_q     <= cfg_sets[set].rate_q;
+        mux_delay_q  <= cfg_sets[set].mux_delay;
+      end
+    end
+
+    // Bint = ceil((m - 1) x chunk_size / m) bytes
+    assign thirds = ThirdW'({chunk_q, 1'b0} + (ChunkW + 2)'(2)) * ThirdW'(ThirdScale);
 
     always_comb begin
-      case (cfg_sets[set].slice_cols)
-        3'd2: backlog_bytes = (chunk + (ChunkW + 2)'(1)) >> 1;
+      case (cols_q)
+        3'd2: backlog_bytes = (chunk_q + (ChunkW + 2)'(1)) >> 1;
         3'd3: backlog_bytes = (ChunkW + 2)'(thirds >> 16);
-        3'd4: backlog_bytes = ((chunk << 1) + chunk + (ChunkW + 2)'(3)) >> 2;
+        3'd4: backlog_bytes = ((chunk_q << 1) + chunk_q + (ChunkW + 2)'(3)) >> 2;
         default: backlog_bytes = '0;
       endcase
     end
 
-    // The backlog and the lag are registered before the sum, so the budget
-    // takes two cycles to follow a set, well inside the settle time.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        backlog_bytes_q   <= '0;
-        lag_q             <= '0;
-        set_budget_q[set] <= '0;
-      end else begin
-        backlog_bytes_q   <= backlog_bytes;
-        lag_q             <= cfg_sets[set].lag;
-        set_budget_q[set] <= set_budget[set];
+    // A x maxSe bits of a group plus stuffing up to the rate
+    always_comb begin
+      group_bits = GroupBitsW'({max_se_q, 1'b0}) + GroupBitsW'(rate_q_q) + GroupBitsW'(1);
+      if (three_subs_q) begin
+        group_bits = group_bits + GroupBitsW'(max_se_q);
       end
     end
 
-    assign set_budget[set] = SpaceW'(lag_q) + SpaceW'({backlog_bytes_q, 3'b000}) + SpaceW'(BeatBits);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        backlog_bytes_q <= '0;
+        lag_d2_q        <= '0;
+        group_bits_q    <= '0;
+        flight_groups_q <= '0;
+      end else begin
+        backlog_bytes_q <= backlog_bytes;
+        lag_d2_q        <= lag_q;
+        group_bits_q    <= group_bits;
+        flight_groups_q <= FlightW'(mux_delay_q) + FlightW'(FlightGroups);
+      end
+    end
+
+    // lag + Bint + 64, and Rphys less what the groups of the set can still
+    // write once the input stops: those in flight, the M groups whose words
+    // the mux still holds and one more, and the padding of a slice end
+    assign set_budget[set] = SpaceW'(lag_d2_q) + SpaceW'({backlog_bytes_q, 3'b000})
+                             + SpaceW'(BeatBits);
+    assign room_limit = RoomW'(RbufBits) - RoomW'(flight_groups_q) * RoomW'(group_bits_q)
+                        - RoomW'(NumSubstreams * MuxWordW);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        set_budget_q[set] <= '0;
+        room_limit_q[set] <= '0;
+      end else begin
+        set_budget_q[set] <= set_budget[set];
+        room_limit_q[set] <= room_limit;
+      end
+    end
   end
 
   assign fetch_budget = set_budget_q[fetch_set_id];
-  assign write_budget = set_budget_q[write_set_id];
   assign writing = rec_write != rec_tail;
-  assign space_limit = (writing && (write_budget < fetch_budget)) ? write_budget : fetch_budget;
+  assign overlap = writing && (write_set_id != fetch_set_id);
+  assign room_short = RoomW'({stored_bytes, 3'b000}) > room_limit_q[write_set_id];
+  assign space_limit = fetch_budget;
   assign space_used = SpaceW'({stored_bytes, 3'b000}) - (SpaceW'(pending_q) <<< 3);
   assign rec_used_due = rec_tail - rec_due;
   assign rec_used_fetch = rec_tail - rec_fetch;
   assign space_stop = space_used > space_limit;
   assign rec_stop = (rec_used_due >= RecPtrW'(RecDepth - RecStopMargin)) ||
       (rec_used_fetch >= RecPtrW'(RecDepth - RecStopMargin));
-  assign behind = (space_used > fetch_budget) || rec_stop;
-  assign hold = space_stop && !behind;
-  assign stop_en = space_stop || rec_stop || stop_q || behind_q || underflow_q;
+  assign behind = space_stop || rec_stop;
+  assign hold = overlap && room_short && !behind;
+  assign stop_en = behind || hold || stop_q || behind_q || underflow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

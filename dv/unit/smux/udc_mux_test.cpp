@@ -12,7 +12,7 @@ namespace {
 
 constexpr int kIdleSlotCycles = 3;
 constexpr int kOfferDelay = 20;  // loop exit to the slot's bytes in rbuf_pkt_count
-constexpr int kFrameStartStall = 1000;  // link stall from each later frame's first group
+constexpr int kFrameStartStall = 1500;  // link stall from each later frame's first group
 
 // SCENARIOS
 // Group lengths and substream bits come from the model encoder's slices, or are drawn
