@@ -21,49 +21,56 @@ module udc_ich
   localparam int unsigned Slots = HistoryEntries;
   localparam int unsigned WindowBase = HistoryHistEntries;
   localparam int unsigned DiffW = SampleW + 1;
+  localparam int unsigned NeedW = SampleW + 1;
   localparam int unsigned PendingDepth = HistoryLag - 1;
   localparam int unsigned PendingCountW = $clog2(PendingDepth + 1);
   localparam int unsigned LookupCountW = $clog2(HistoryLag);
   localparam int unsigned DistinctW = $clog2(GroupPix + 1);
   localparam logic [QpW-1:0] QpNever = '1;  // above every QP
 
-  // Smallest s with |x - h| <= eb(s): 0 when equal, else one more than the bit length of
-  // |x - h| - 1. Both differences are formed minus one, so the one that is not negative
-  // already holds |x - h| - 1.
-  function automatic logic [ShiftW-1:0] needed_shift(input udc_sample_t x, input udc_sample_t h);
-    logic [  DiffW-1:0] above;
-    logic [  DiffW-1:0] below;
-    logic [SampleW-1:0] excess;
-    logic [SampleW-1:0] reach;
-    logic [ ShiftW-1:0] length;
-    above  = DiffW'(x) + ~DiffW'(h);
-    below  = DiffW'(h) + ~DiffW'(x);
-    excess = above[DiffW-1] ? below[SampleW-1:0] : above[SampleW-1:0];
+  // Needed shift n of one sample as a thermometer, bit b set when n > b, where n is the
+  // smallest s with |x - h| <= eb(s). The difference is formed minus one, so that with
+  // x > h it is |x - h| - 1 and otherwise inverts to |x - h|.
+  function automatic logic [NeedW-1:0] need_therm(input udc_sample_t x, input udc_sample_t h);
+    logic [  DiffW-1:0] short_diff;
+    logic               negative;
+    logic [SampleW-1:0] size;
+    logic [SampleW-1:0] high;  // size >= 2^b
+    logic [SampleW-1:0] low;  // size mod 2^(b + 1) != 0
+    logic [  NeedW-1:0] therm;
+    short_diff = DiffW'(x) + ~DiffW'(h);
+    negative   = short_diff[DiffW-1];
+    size       = short_diff[SampleW-1:0] ^ {SampleW{negative}};
     for (int b = 0; b < SampleW; b++) begin
-      reach[b] = |(excess >> b);
+      high[b] = |(size >> b);
+      low[b]  = |(size & SampleW'((64'(1) << (b + 1)) - 64'(1)));
     end
-    length = '0;
-    for (int b = 0; b < SampleW; b++) begin
-      logic top;
-      top    = (b == SampleW - 1) ? reach[b] : (reach[b] && !reach[b+1]);
-      length = length | (top ? ShiftW'(b + 1) : '0);
+    therm[0] = !negative || high[0];
+    for (int b = 1; b < NeedW; b++) begin
+      if (!negative) begin
+        therm[b] = high[b-1];
+      end else begin
+        therm[b] = ((b < SampleW) && high[b]) || (size[b-1] && (b >= 2) && low[b-2]);
+      end
     end
-    return (above[DiffW-1] && below[DiffW-1]) ? '0 : length + ShiftW'(1);
+    return therm;
   endfunction
 
-  // Smallest QP whose udc_shift reaches the needed shift of every component. Luma takes
-  // floor(QP / 2) and chroma ceil(QP / 2) plus the extra bit.
-  function automatic logic [QpW-1:0] least_qp(input logic [NumComp-1:0][ShiftW-1:0] need,
+  // Smallest QP that keeps every component within its bound. QP q fails when the needed
+  // shift of some component exceeds udc_shift at q, and failing QPs form a run from 0.
+  function automatic logic [QpW-1:0] least_qp(input logic [NumComp-1:0][NeedW-1:0] need,
                                               input logic [NumComp-1:0] wide);
-    logic [QpW-1:0] least;
-    least = QpW'(need[0]) << 1;
-    for (int c = 1; c < NumComp; c++) begin
-      logic [QpW-1:0] chroma;
-      chroma = (need[c] > ShiftW'(wide[c])) ?
-          (QpW'(need[c] - ShiftW'(wide[c])) << 1) - QpW'(1) : '0;
-      if (chroma > least) begin
-        least = chroma;
+    logic [NumQp-1:0] fail;
+    logic [  QpW-1:0] least;
+    for (int q = 0; q < NumQp; q++) begin
+      fail[q] = 1'b0;
+      for (int c = 0; c < NumComp; c++) begin
+        fail[q] = fail[q] || need[c][udc_shift(QpW'(q), c, wide[c])];
       end
+    end
+    least = (&fail) ? QpNever : '0;
+    for (int q = 1; q < NumQp; q++) begin
+      least = least | ((fail[q-1] && !fail[q]) ? QpW'(q) : '0);
     end
     return least;
   endfunction
@@ -194,11 +201,11 @@ module udc_ich
 
   for (genvar j = 0; j < GroupPix; j++) begin : g_pixel
     for (genvar k = 0; k < Slots; k++) begin : g_slot
-      logic [NumComp-1:0][ShiftW-1:0] need_d3;
+      logic [NumComp-1:0][NeedW-1:0] need_d3;
 
       always_comb begin
         for (int c = 0; c < NumComp; c++) begin
-          need_d3[c] = needed_shift(pix_q2[j][c], cand_colour_d3[k][c]);
+          need_d3[c] = need_therm(pix_q2[j][c], cand_colour_d3[k][c]);
         end
       end
 
