@@ -104,6 +104,7 @@ module udc_ich
   logic                      valid_q1;
   logic                      slice_first_q1;
   logic                      first_line_q1;
+  logic       [         1:0] last_pix_q1;
   logic                      enable_q1;
   logic       [ NumComp-1:0] wide_q1;
   udc_pixel_t [GroupPix-1:0] pix_q1;
@@ -120,6 +121,7 @@ module udc_ich
     if (ife_ich_group_valid) begin
       slice_first_q1 <= tag_d1.slice_first;
       first_line_q1  <= tag_d1.first_line;
+      last_pix_q1    <= tag_d1.last_pix;
       enable_q1      <= enable_d1;
       wide_q1        <= wide_d1;
       pix_q1         <= pix_d1;
@@ -130,6 +132,7 @@ module udc_ich
   logic                      valid_q2;
   logic                      slice_first_q2;
   logic                      first_line_q2;
+  logic       [         1:0] last_pix_q2;
   logic                      enable_q2;
   logic       [ NumComp-1:0] wide_q2;
   udc_pixel_t [GroupPix-1:0] pix_q2;
@@ -146,6 +149,7 @@ module udc_ich
     if (valid_q1) begin
       slice_first_q2 <= slice_first_q1;
       first_line_q2  <= first_line_q1;
+      last_pix_q2    <= last_pix_q1;
       enable_q2      <= enable_q1;
       wide_q2        <= wide_q1;
       pix_q2         <= pix_q1;
@@ -153,26 +157,78 @@ module udc_ich
   end
 
   // HISTORY STATE
-  // The history seen by a lookup is H(n - 4) of the group n in it. The update of group
-  // n - 3 is held back in the pending queue and applied in the cycle of that lookup.
+  // The history seen by the lookups of group n is H(n - 4). The update of group n - 3 is
+  // held back in the pending queue and applied in the cycle of the last lookup of group n.
   udc_pixel_t [        Slots-1:0]                history_colour_q;
   logic       [        Slots-1:0]                history_valid_q;
   udc_pixel_t [ PendingDepth-1:0][ GroupPix-1:0] pending_front_q;
   logic       [ PendingDepth-1:0][DistinctW-1:0] pending_distinct_q;
   logic       [PendingCountW-1:0]                pending_count_q;
   logic       [ LookupCountW-1:0]                lookup_count_q;
-  logic                                          clear_d3;
-  logic                                          apply_d3;
 
-  assign clear_d3 = valid_q2 && slice_first_q2;
-  assign apply_d3 = valid_q2 && !slice_first_q2 && (lookup_count_q == LookupCountW'(HistoryLag - 1));
+  // HISTORY LOOKUP
+  // The history is searched for one real pixel a cycle, pixel p in the cycle p after the
+  // group. A group keeps the next one back by its real pixels, so lookups never overlap.
+  logic                                          serve_first;
+  logic                                          serve_second;
+  logic                                          serve_third;
+  logic                                          lookup_valid;
+  logic                                          lookup_last;
+  logic                                          lookup_slice_first;
+  udc_pixel_t                                    lookup_pix;
+  logic       [      NumComp-1:0]                lookup_wide;
+  logic       [        Slots-1:0][      QpW-1:0] lookup_least;
+  logic                                          clear_history;
+  logic                                          apply_update;
 
-  // lookups of the slice so far, up to the lag
+  assign serve_first  = ife_ich_group_valid;
+  assign serve_second = valid_q1 && (last_pix_q1 != 2'd0);
+  assign serve_third  = valid_q2 && (last_pix_q2 == 2'd2);
+  assign lookup_valid = serve_first || serve_second || serve_third;
+
+  always_comb begin
+    if (serve_first) begin
+      lookup_pix         = pix_d1[0];
+      lookup_wide        = wide_d1;
+      lookup_slice_first = tag_d1.slice_first;
+      lookup_last        = (tag_d1.last_pix == 2'd0);
+    end else if (serve_second) begin
+      lookup_pix         = pix_q1[1];
+      lookup_wide        = wide_q1;
+      lookup_slice_first = slice_first_q1;
+      lookup_last        = (last_pix_q1 == 2'd1);
+    end else begin
+      lookup_pix         = pix_q2[2];
+      lookup_wide        = wide_q2;
+      lookup_slice_first = slice_first_q2;
+      lookup_last        = 1'b1;
+    end
+  end
+
+  for (genvar k = 0; k < Slots; k++) begin : g_lookup
+    logic [NumComp-1:0][NeedW-1:0] need;
+
+    always_comb begin
+      for (int c = 0; c < NumComp; c++) begin
+        need[c] = need_therm(lookup_pix[c], history_colour_q[k][c]);
+      end
+    end
+
+    assign lookup_least[k] = (history_valid_q[k] && !lookup_slice_first) ? least_qp(
+        need, lookup_wide
+    ) : QpNever;
+  end
+
+  assign clear_history = lookup_valid && lookup_last && lookup_slice_first;
+  assign apply_update = lookup_valid && lookup_last && !lookup_slice_first &&
+      (lookup_count_q == LookupCountW'(HistoryLag - 1));
+
+  // groups of the slice looked up so far, up to the lag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_count_q <= '0;
-    end else if (valid_q2) begin
-      if (slice_first_q2) begin
+    end else if (lookup_valid && lookup_last) begin
+      if (lookup_slice_first) begin
         lookup_count_q <= LookupCountW'(1);
       end else if (lookup_count_q != LookupCountW'(HistoryLag - 1)) begin
         lookup_count_q <= lookup_count_q + LookupCountW'(1);
@@ -180,45 +236,74 @@ module udc_ich
     end
   end
 
-  // STAGE 2: LOOKUP
-  // Index 25 + d selects window entry d off a first line, where the window is never empty.
-  udc_pixel_t [   Slots-1:0]                     cand_colour_d3;
-  logic       [   Slots-1:0]                     cand_valid_d3;
-  logic       [GroupPix-1:0][Slots-1:0][QpW-1:0] least_qp_d3;
+  // The colours are kept for the select, because the history moves on after the last lookup.
+  udc_pixel_t [Slots-1:0] history_snapshot_q;
 
-  always_comb begin
-    for (int k = 0; k < WindowBase; k++) begin
-      cand_colour_d3[k] = history_colour_q[k];
-      cand_valid_d3[k]  = history_valid_q[k] && !slice_first_q2;
-    end
-    for (int d = 0; d < AboveWindow; d++) begin
-      cand_colour_d3[WindowBase+d] = first_line_q2 ? history_colour_q[WindowBase+d] :
-          lbuf_ich_above[d];
-      cand_valid_d3[WindowBase+d] = first_line_q2 ?
-          (history_valid_q[WindowBase+d] && !slice_first_q2) : 1'b1;
+  always_ff @(posedge clk) begin
+    if (lookup_valid && lookup_last) begin
+      history_snapshot_q <= history_colour_q;
     end
   end
 
+  // results wait for the third pixel
+  logic [Slots-1:0][QpW-1:0] first_least_q1;
+  logic [Slots-1:0][QpW-1:0] first_least_q2;
+  logic [Slots-1:0][QpW-1:0] second_least_q2;
+
+  always_ff @(posedge clk) begin
+    if (serve_first) begin
+      first_least_q1 <= lookup_least;
+    end
+    if (valid_q1) begin
+      first_least_q2  <= first_least_q1;
+      second_least_q2 <= lookup_least;
+    end
+  end
+
+  // STAGE 2: LINE ABOVE
+  // Index 25 + d selects window entry d off a first line, where the window is never empty.
+  logic [GroupPix-1:0][AboveWindow-1:0][QpW-1:0] above_least_d3;
+  logic [GroupPix-1:0][      Slots-1:0][QpW-1:0] least_qp_d3;
+
   for (genvar j = 0; j < GroupPix; j++) begin : g_pixel
-    for (genvar k = 0; k < Slots; k++) begin : g_slot
-      logic [NumComp-1:0][NeedW-1:0] need_d3;
+    for (genvar d = 0; d < AboveWindow; d++) begin : g_above
+      logic [NumComp-1:0][NeedW-1:0] need;
 
       always_comb begin
         for (int c = 0; c < NumComp; c++) begin
-          need_d3[c] = need_therm(pix_q2[j][c], cand_colour_d3[k][c]);
+          need[c] = need_therm(pix_q2[j][c], lbuf_ich_above[d][c]);
         end
       end
 
-      assign least_qp_d3[j][k] = cand_valid_d3[k] ? least_qp(need_d3, wide_q2) : QpNever;
+      assign above_least_d3[j][d] = least_qp(need, wide_q2);
+    end
+  end
+
+  // A padded pixel repeats the results of the last real one.
+  always_comb begin
+    for (int j = 0; j < GroupPix; j++) begin
+      logic [1:0] real_pix;
+      real_pix = (j > int'(last_pix_q2)) ? last_pix_q2 : 2'(j);
+      for (int k = 0; k < Slots; k++) begin
+        if (k >= WindowBase && !first_line_q2) begin
+          least_qp_d3[j][k] = above_least_d3[j][k-WindowBase];
+        end else if (real_pix == 2'd0) begin
+          least_qp_d3[j][k] = first_least_q2[k];
+        end else if (real_pix == 2'd1) begin
+          least_qp_d3[j][k] = second_least_q2[k];
+        end else begin
+          least_qp_d3[j][k] = lookup_least[k];
+        end
+      end
     end
   end
 
   // STAGE 3 REGISTERS
-  // The candidate colours are a snapshot, because the history moves on in this cycle.
-  logic                                          valid_q3;
-  logic                                          enable_q3;
-  udc_pixel_t [   Slots-1:0]                     cand_colour_q3;
-  logic       [GroupPix-1:0][Slots-1:0][QpW-1:0] least_qp_q3;
+  logic                                             valid_q3;
+  logic                                             first_line_q3;
+  logic                                             enable_q3;
+  udc_pixel_t [AboveWindow-1:0]                     above_q3;
+  logic       [   GroupPix-1:0][Slots-1:0][QpW-1:0] least_qp_q3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,17 +315,29 @@ module udc_ich
 
   always_ff @(posedge clk) begin
     if (valid_q2) begin
-      enable_q3      <= enable_q2;
-      cand_colour_q3 <= cand_colour_d3;
-      least_qp_q3    <= least_qp_d3;
+      first_line_q3 <= first_line_q2;
+      enable_q3     <= enable_q2;
+      above_q3      <= lbuf_ich_above;
+      least_qp_q3   <= least_qp_d3;
     end
   end
 
   // STAGE 3: SELECT
+  udc_pixel_t    [   Slots-1:0]            cand_colour_d4;
   logic          [GroupPix-1:0][Slots-1:0] accept_d4;
   logic          [GroupPix-1:0][Slots-1:0] pick_d4;
   logic          [GroupPix-1:0]            found_d4;
   udc_ich_cand_t                           cand_d4;
+
+  always_comb begin
+    for (int k = 0; k < Slots; k++) begin
+      if (k >= WindowBase && !first_line_q3) begin
+        cand_colour_d4[k] = above_q3[k-WindowBase];
+      end else begin
+        cand_colour_d4[k] = history_snapshot_q[k];
+      end
+    end
+  end
 
   always_comb begin
     for (int j = 0; j < GroupPix; j++) begin
@@ -268,7 +365,7 @@ module udc_ich
       for (int k = 0; k < Slots; k++) begin
         cand_d4.index[j] = cand_d4.index[j] | (pick_d4[j][k] ? HistoryIndexW'(k) : '0);
         cand_d4.colour[j] = cand_d4.colour[j] |
-            (cand_colour_q3[k] & {(NumComp * SampleW) {pick_d4[j][k]}});
+            (cand_colour_d4[k] & {(NumComp * SampleW) {pick_d4[j][k]}});
       end
     end
     cand_d4.hit = enable_q3 && (&found_d4);
@@ -319,12 +416,12 @@ module udc_ich
 
   assign push      = pred_ich_rec_valid;
   assign flush     = pred_ich_rec_valid && pred_ich_rec_tag.slice_first;
-  assign push_slot = flush ? '0 : pending_count_q - PendingCountW'(apply_d3);
+  assign push_slot = flush ? '0 : pending_count_q - PendingCountW'(apply_update);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_count_q <= '0;
-    end else if (push || apply_d3) begin
+    end else if (push || apply_update) begin
       pending_count_q <= push_slot + PendingCountW'(push);
     end
   end
@@ -336,7 +433,7 @@ module udc_ich
       for (int p = 0; p < PendingDepth; p++) begin
         if (push && push_slot == PendingCountW'(p)) begin
           pending_distinct_q[p] <= rec_distinct;
-        end else if (apply_d3 && p + 1 < PendingDepth) begin
+        end else if (apply_update && p + 1 < PendingDepth) begin
           pending_distinct_q[p] <= pending_distinct_q[p+1];
         end
       end
@@ -347,7 +444,7 @@ module udc_ich
     for (int p = 0; p < PendingDepth; p++) begin
       if (push && push_slot == PendingCountW'(p)) begin
         pending_front_q[p] <= rec_front;
-      end else if (apply_d3 && p + 1 < PendingDepth) begin
+      end else if (apply_update && p + 1 < PendingDepth) begin
         pending_front_q[p] <= pending_front_q[p+1];
       end
     end
@@ -357,16 +454,16 @@ module udc_ich
   // The new colours go in front, newest first. An entry that matches one of them leaves
   // its place, and every other entry moves down by the new colours less the matched
   // entries above it. At most three entries match, because the entries are distinct.
-  logic       [GroupPix-1:0][    Slots-1:0] match_d3;
-  logic       [   Slots-1:0]                matched_d3;
-  logic       [   Slots-1:0][DistinctW-1:0] move_d3;
-  udc_pixel_t [   Slots-1:0]                history_colour_d3;
-  logic       [   Slots-1:0]                history_valid_d3;
+  logic       [GroupPix-1:0][    Slots-1:0] match;
+  logic       [   Slots-1:0]                matched;
+  logic       [   Slots-1:0][DistinctW-1:0] move;
+  udc_pixel_t [   Slots-1:0]                history_colour_next;
+  logic       [   Slots-1:0]                history_valid_next;
 
   always_comb begin
     for (int f = 0; f < GroupPix; f++) begin
       for (int e = 0; e < Slots; e++) begin
-        match_d3[f][e] = (f < int'(pending_distinct_q[0])) && history_valid_q[e] &&
+        match[f][e] = (f < int'(pending_distinct_q[0])) && history_valid_q[e] &&
             (history_colour_q[e] == pending_front_q[0][f]);
       end
     end
@@ -376,14 +473,14 @@ module udc_ich
     for (int e = 0; e < Slots; e++) begin
       logic [    Slots-1:0] lower;
       logic [DistinctW-1:0] passed;
-      lower         = Slots'((64'(1) << e) - 64'(1));
-      passed        = '0;
-      matched_d3[e] = 1'b0;
+      lower      = Slots'((64'(1) << e) - 64'(1));
+      passed     = '0;
+      matched[e] = 1'b0;
       for (int f = 0; f < GroupPix; f++) begin
-        passed        = passed + DistinctW'(|(match_d3[f] & lower));
-        matched_d3[e] = matched_d3[e] || match_d3[f][e];
+        passed     = passed + DistinctW'(|(match[f] & lower));
+        matched[e] = matched[e] || match[f][e];
       end
-      move_d3[e] = pending_distinct_q[0] - passed;
+      move[e] = pending_distinct_q[0] - passed;
     end
   end
 
@@ -396,7 +493,7 @@ module udc_ich
       moved_valid  = 1'b0;
       for (int d = 0; d <= GroupPix; d++) begin
         if (k >= d) begin
-          if (!matched_d3[k-d] && move_d3[k-d] == DistinctW'(d)) begin
+          if (!matched[k-d] && move[k-d] == DistinctW'(d)) begin
             moved_colour = moved_colour | history_colour_q[k-d];
             moved_valid  = moved_valid | history_valid_q[k-d];
           end
@@ -407,30 +504,30 @@ module udc_ich
     if (k < GroupPix) begin : g_front
       always_comb begin
         if (k < int'(pending_distinct_q[0])) begin
-          history_colour_d3[k] = pending_front_q[0][k];
-          history_valid_d3[k]  = 1'b1;
+          history_colour_next[k] = pending_front_q[0][k];
+          history_valid_next[k]  = 1'b1;
         end else begin
-          history_colour_d3[k] = moved_colour;
-          history_valid_d3[k]  = moved_valid;
+          history_colour_next[k] = moved_colour;
+          history_valid_next[k]  = moved_valid;
         end
       end
     end else begin : g_back
-      assign history_colour_d3[k] = moved_colour;
-      assign history_valid_d3[k]  = moved_valid;
+      assign history_colour_next[k] = moved_colour;
+      assign history_valid_next[k]  = moved_valid;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_valid_q <= '0;
-    end else if (clear_d3 || apply_d3) begin
-      history_valid_q <= clear_d3 ? '0 : history_valid_d3;
+    end else if (clear_history || apply_update) begin
+      history_valid_q <= clear_history ? '0 : history_valid_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (apply_d3) begin
-      history_colour_q <= history_colour_d3;
+    if (apply_update) begin
+      history_colour_q <= history_colour_next;
     end
   end
 

@@ -19,20 +19,22 @@ module udc_ich_chk
     input udc_pixel_t    [      GroupPix-1:0] pred_ich_rec_pix,
     input logic                               ich_pred_cand_valid,
     input udc_ich_cand_t                      ich_pred_cand,
-    input logic                               valid_q2,
-    input logic                               first_line_q2,
-    input udc_pixel_t    [HistoryEntries-1:0] cand_colour_d3,
-    input logic          [HistoryEntries-1:0] cand_valid_d3,
+    input logic                               serve_first,
+    input logic                               serve_second,
+    input logic                               serve_third,
+    input logic                               lookup_slice_first,
+    input logic                               valid_q3,
+    input logic                               first_line_q3,
+    input udc_pixel_t    [HistoryEntries-1:0] cand_colour_d4,
     input udc_pixel_t    [HistoryEntries-1:0] history_colour_q,
     input logic          [HistoryEntries-1:0] history_valid_q,
     input logic          [ PendingCountW-1:0] pending_count_q,
     input logic                               push,
     input logic                               flush,
-    input logic                               apply_d3
+    input logic                               apply_update
 );
 
   localparam int unsigned QpArrival = 1 + RcQpLatency;  // the request leaves one cycle after the group
-  localparam int unsigned LookupStage = LbufLatency;  // the lookup waits for the window
   localparam int unsigned LoopCycles = 3;
   localparam int unsigned ExitLatency = PredEntryLatency + LoopCycles;
   localparam int unsigned RingDepth = 8;
@@ -112,19 +114,50 @@ module udc_ich_chk
   ))
   else $error("reconstruction not at the loop exit of a group");
 
+  // GROUP CADENCE
+  // The deferred update relies on group n - 3 issuing at least 7 cycles and group n - 4 at
+  // least 10 cycles before group n, so that the reconstruction of n - 3 is pending when
+  // group n looks up and that of n - 4 has been applied.
+  localparam int unsigned ThreeGroupSpan = 7;
+  localparam int unsigned FourGroupSpan = 10;
+
+  logic [FourGroupSpan-2:0] issued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+    end else begin
+      issued_q <= {issued_q[FourGroupSpan-3:0], ife_ich_group_valid};
+    end
+  end
+
+  three_group_span_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ife_ich_group_valid |-> $countones(
+      issued_q[ThreeGroupSpan-2:0]
+  ) < HistoryLag - 1)
+  else $error("group three back less than 7 cycles earlier");
+
+  four_group_span_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ife_ich_group_valid |-> $countones(
+      issued_q
+  ) < HistoryLag)
+  else $error("group four back less than 10 cycles earlier");
+
   // PENDING QUEUE
   pending_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    push && !flush && !apply_d3 |-> pending_count_q < PendingCountW'(PendingDepth))
+    push && !flush && !apply_update |-> pending_count_q < PendingCountW'(PendingDepth))
   else $error("reconstruction pushed into a full pending queue");
 
   pending_underflow_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    apply_d3 |-> pending_count_q != '0)
+    apply_update |-> pending_count_q != '0)
   else $error("history update applied with no reconstruction pending");
 
   flush_apply_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !(flush && apply_d3))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !(flush && apply_update))
   else $error("slice change of the update stream while an update is applied");
 
   // HISTORY SHAPE
@@ -215,7 +248,7 @@ module udc_ich_chk
   // Values move every cycle, because groups can follow each other in consecutive cycles.
   udc_sgroup_t [            PredEntryLatency:1]                  group_q;
   history_t    [            PredEntryLatency:1]                  expect_q;
-  udc_pixel_t  [PredEntryLatency:LookupStage+1][AboveWindow-1:0] window_q;
+  udc_pixel_t  [PredEntryLatency:LbufLatency+1][AboveWindow-1:0] window_q;
   logic        [                       QpW-1:0]                  qp_q4;
 
   always_ff @(posedge clk) begin
@@ -225,34 +258,60 @@ module udc_ich_chk
       group_q[s]  <= group_q[s-1];
       expect_q[s] <= expect_q[s-1];
     end
-    window_q[LookupStage+1] <= lbuf_ich_above;
-    for (int s = LookupStage + 2; s <= PredEntryLatency; s++) begin
+    window_q[LbufLatency+1] <= lbuf_ich_above;
+    for (int s = LbufLatency + 2; s <= PredEntryLatency; s++) begin
       window_q[s] <= window_q[s-1];
     end
     qp_q4 <= rc_ich_qp;
   end
 
-  // The history candidates of the lookup are the expected history.
-  logic snapshot_ok;
+  // LOOKUP
+  // Every lookup of group n sees H(n - 4), and the select sees the same colours.
+  localparam int unsigned SelectStage = QpArrival;
+
+  history_t lookup_expect;
+  logic     lookup_ok;
+  logic     select_ok;
 
   always_comb begin
-    snapshot_ok = 1'b1;
+    lookup_expect = serve_first ? expect_d1 : serve_second ? expect_q[1] : expect_q[2];
+    lookup_ok = 1'b1;
     for (int k = 0; k < HistoryEntries; k++) begin
-      if (first_line_q2 || k < HistoryHistEntries) begin
-        if (cand_valid_d3[k] != expect_q[LookupStage].valid[k] ||
-            (cand_valid_d3[k] && cand_colour_d3[k] != expect_q[LookupStage].colour[k])) begin
-          snapshot_ok = 1'b0;
-        end
-      end else if (!cand_valid_d3[k] ||
-                   cand_colour_d3[k] != lbuf_ich_above[k-HistoryHistEntries]) begin
-        snapshot_ok = 1'b0;
+      if ((history_valid_q[k] && !lookup_slice_first) != lookup_expect.valid[k] ||
+          (lookup_expect.valid[k] && history_colour_q[k] != lookup_expect.colour[k])) begin
+        lookup_ok = 1'b0;
       end
     end
   end
 
-  snapshot_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) valid_q2 |-> snapshot_ok)
+  always_comb begin
+    select_ok = 1'b1;
+    for (int k = 0; k < HistoryEntries; k++) begin
+      if (first_line_q3 || k < HistoryHistEntries) begin
+        if (expect_q[SelectStage].valid[k] &&
+            cand_colour_d4[k] != expect_q[SelectStage].colour[k]) begin
+          select_ok = 1'b0;
+        end
+      end else if (cand_colour_d4[k] != window_q[SelectStage][k-HistoryHistEntries]) begin
+        select_ok = 1'b0;
+      end
+    end
+  end
+
+  one_lookup_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) $onehot0(
+      {serve_first, serve_second, serve_third}
+  ))
+  else $error("two groups looked up in one cycle");
+
+  lookup_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    serve_first || serve_second || serve_third |-> lookup_ok)
   else $error("lookup does not see the history four groups back");
+
+  select_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) valid_q3 |-> select_ok)
+  else $error("select does not see the colours of the lookup");
 
   // CANDIDATE RULE
   // Each pixel takes the lowest index whose colour is within eb(c) on every component.
