@@ -16,12 +16,10 @@ module udc_pred_bp
   localparam int unsigned NumVectors = BpMaxVector - BpMinVector + 1;
   localparam int unsigned HistPix = BpMaxVector;
   localparam int unsigned DiffW = SampleW + 1;
-  localparam int unsigned PixelSadW = SampleW + 2;  // three components
   localparam int unsigned SadW = SampleW + 4;  // nine samples
   localparam int unsigned LaneWidth = 8;
   localparam int unsigned MinLanes = 4;
   localparam int unsigned CostSlots = LaneWidth * MinLanes;
-  localparam int unsigned AboveTaps = GroupPix + 1;  // positions i - 1 to i + 2
   localparam int unsigned TermW = SampleW + 2;
 
   typedef struct packed {
@@ -37,6 +35,12 @@ module udc_pred_bp
   // Lower cost wins, and the lower vector on a tie.
   function automatic cost_t cost_min(input cost_t low, input cost_t high);
     return (high.sad < low.sad) ? high : low;
+  endfunction
+
+  // carry bits of a 3:2 compressor, given the operands below their top bit
+  function automatic logic [SadW-2:0] majority(input logic [SadW-2:0] x, input logic [SadW-2:0] y,
+                                               input logic [SadW-2:0] z);
+    return (x & y) | (x & z) | (y & z);
   endfunction
 
   // ARRIVAL
@@ -82,47 +86,68 @@ module udc_pred_bp
   // SOURCE HISTORY AND VECTOR COSTS
   // One pixel of the group is pushed per cycle, so hist_q[e] is the source e + 1 places left
   // of the pixel in hand and vector v compares with hist_q[v - 1].
-  udc_pixel_t [   HistPix-1:0]                hist_q;
-  udc_pixel_t                                 push_d;
-  logic       [NumVectors-1:0][PixelSadW-1:0] pixel_sad_d;
-  logic       [NumVectors-1:0][     SadW-1:0] acc_q;
+  udc_pixel_t                            push_q;
+  udc_pixel_t [   HistPix-1:0]           hist_q;
+  logic       [NumVectors-1:0][SadW-1:0] acc_d;
+  logic       [NumVectors-1:0][SadW-1:0] acc_q;
 
-  always_comb begin
-    push_d = '0;
-    for (int j = 0; j < GroupPix; j++) begin
-      push_d = push_d | (pix_q1[j] & {(NumComp * SampleW) {phase_q[j]}});
+  always_ff @(posedge clk) begin
+    if (ife_bp_group_valid) begin
+      push_q <= ife_bp_group.pix[0];
+    end else if (phase_q[0]) begin
+      push_q <= pix_q1[1];
+    end else if (phase_q[1]) begin
+      push_q <= pix_q1[2];
     end
   end
 
-  // Absolute differences are summed as ones' complements plus the sign bits.
+  // Absolute differences enter a carry-save sum as ones' complements, and their sign bits
+  // fill the free low carry bits and the carry input of the final adder.
   always_comb begin
     for (int v = 0; v < NumVectors; v++) begin
       logic [NumComp-1:0][SampleW-1:0] ones;
       logic [NumComp-1:0]              sign;
+      logic [   SadW-1:0]              base;
+      logic [   SadW-1:0]              sum_first;
+      logic [   SadW-1:0]              carry_first;
+      logic [   SadW-1:0]              sum_second;
+      logic [   SadW-1:0]              carry_second;
       for (int c = 0; c < NumComp; c++) begin
         logic [DiffW-1:0] diff;
-        diff    = DiffW'(push_d[c]) - DiffW'(hist_q[v+BpMinVector-1][c]);
+        diff    = DiffW'(push_q[c]) - DiffW'(hist_q[v+BpMinVector-1][c]);
         sign[c] = diff[DiffW-1];
         ones[c] = diff[SampleW-1:0] ^ {SampleW{sign[c]}};
       end
-      pixel_sad_d[v] = (PixelSadW'(ones[0]) + PixelSadW'(ones[1])) +
-          (PixelSadW'(ones[2]) + PixelSadW'(sign[0]) + PixelSadW'(sign[1]) + PixelSadW'(sign[2]));
+      base = phase_q[0] ? '0 : acc_q[v];
+      sum_first = base ^ SadW'(ones[0]) ^ SadW'(ones[1]);
+      carry_first = {majority(base[SadW-2:0], (SadW - 1)'(ones[0]), (SadW - 1)'(ones[1])), sign[0]};
+      sum_second = sum_first ^ carry_first ^ SadW'(ones[2]);
+      carry_second = {
+        majority(sum_first[SadW-2:0], carry_first[SadW-2:0], (SadW - 1)'(ones[2])), sign[1]
+      };
+      acc_d[v] = sum_second + carry_second + SadW'(sign[2]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (phase_q != '0) begin
-      hist_q <= {hist_q[HistPix-2:0], push_d};
-      for (int v = 0; v < NumVectors; v++) begin
-        acc_q[v] <= (phase_q[0] ? '0 : acc_q[v]) + SadW'(pixel_sad_d[v]);
-      end
+      hist_q <= {hist_q[HistPix-2:0], push_q};
+      acc_q  <= acc_d;
     end
   end
 
   // MAP COST: LEFT AND LINE ABOVE
-  // The left neighbour x(i - 1) is the newest history pixel before pixel 0 is pushed.
-  udc_pixel_t                 left_q2;
-  udc_pixel_t [AboveTaps-1:0] above_q3;
+  // The left neighbour x(i - 1) is the newest history pixel before pixel 0 is pushed. For
+  // pixel j, b is window entry j + 2 and cc is entry j + 1.
+  udc_pixel_t                                        left_q2;
+  udc_pixel_t [GroupPix-1:0]                         above_d3;
+  udc_pixel_t [GroupPix-1:0]                         corner_d3;
+  udc_pixel_t [GroupPix-1:0]                         above_q3;
+  udc_pixel_t [GroupPix-1:0]                         corner_q3;
+  logic       [GroupPix-1:0][NumComp-1:0][TermW-1:0] diff_above_q3;
+  logic       [GroupPix-1:0][NumComp-1:0][TermW-1:0] diff_grad_q3;
+  logic       [GroupPix-1:0][NumComp-1:0]            corner_gt_q3;
+  logic       [GroupPix-1:0][NumComp-1:0]            corner_lt_q3;
 
   always_ff @(posedge clk) begin
     if (phase_q[0]) begin
@@ -130,45 +155,65 @@ module udc_pred_bp
     end
   end
 
+  always_comb begin
+    for (int j = 0; j < GroupPix; j++) begin
+      above_d3[j]  = lbuf_bp_above[j+2];
+      corner_d3[j] = lbuf_bp_above[j+1];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (lbuf_bp_above_valid) begin
-      above_q3 <= lbuf_bp_above[AboveTaps:1];
+      above_q3  <= above_d3;
+      corner_q3 <= corner_d3;
+      for (int j = 0; j < GroupPix; j++) begin
+        for (int c = 0; c < NumComp; c++) begin
+          diff_above_q3[j][c] <= TermW'(pix_q1[j][c]) - TermW'(above_d3[j][c]);
+          diff_grad_q3[j][c]  <= TermW'(pix_q1[j][c]) + TermW'(corner_d3[j][c]) -
+              TermW'(above_d3[j][c]);
+          corner_gt_q3[j][c] <= corner_d3[j][c] > above_d3[j][c];
+          corner_lt_q3[j][c] <= corner_d3[j][c] < above_d3[j][c];
+        end
+      end
     end
   end
 
   // MAP COST: RESIDUALS
-  logic [GroupPix-1:0][NumComp-1:0][SampleW-1:0] map_err_d4;
+  // x - P is x - a, x - b or x - b + cc - a, as in the loop, and fits 13 bits and a sign.
+  logic [GroupPix-1:0][NumComp-1:0][SampleW-1:0] map_ones_d4;
+  logic [GroupPix-1:0][NumComp-1:0]              map_sign_d4;
 
   always_comb begin
     for (int j = 0; j < GroupPix; j++) begin
       for (int c = 0; c < NumComp; c++) begin
-        logic [  TermW-1:0] grad;
         logic [SampleW-1:0] a;
-        logic [SampleW-1:0] b;
-        logic [SampleW-1:0] lo;
-        logic [SampleW-1:0] hi;
-        logic [SampleW-1:0] pred;
-        a    = left_q2[c];
-        b    = above_q3[j+1][c];
-        lo   = (a < b) ? a : b;
-        hi   = (a < b) ? b : a;
-        grad = TermW'(a) + TermW'(b) - TermW'(above_q3[j][c]);
-        if (first_line_q1) begin
-          pred = a;
-        end else if ($signed(grad) < $signed(TermW'(lo))) begin
-          pred = lo;
-        end else if ($signed(grad) > $signed(TermW'(hi))) begin
-          pred = hi;
+        logic [  TermW-1:0] resid;
+        logic               a_gt_b;
+        logic               a_lt_b;
+        logic               pick_left;
+        logic               pick_above;
+        a = left_q2[c];
+        a_gt_b = a > above_q3[j][c];
+        a_lt_b = a < above_q3[j][c];
+        pick_left = first_line_q1 || (corner_gt_q3[j][c] && !a_gt_b) ||
+            (corner_lt_q3[j][c] && !a_lt_b);
+        pick_above = ((corner_q3[j][c] > a) && a_gt_b) || ((corner_q3[j][c] < a) && a_lt_b);
+        if (pick_left) begin
+          resid = TermW'(pix_q1[j][c]) - TermW'(a);
+        end else if (pick_above) begin
+          resid = diff_above_q3[j][c];
         end else begin
-          pred = grad[SampleW-1:0];
+          resid = diff_grad_q3[j][c] - TermW'(a);
         end
-        map_err_d4[j][c] = (pix_q1[j][c] > pred) ? pix_q1[j][c] - pred : pred - pix_q1[j][c];
+        map_sign_d4[j][c] = resid[TermW-1];
+        map_ones_d4[j][c] = resid[SampleW-1:0] ^ {SampleW{resid[TermW-1]}};
       end
     end
   end
 
   logic                                            done_q4;
-  logic [  GroupPix-1:0][NumComp-1:0][SampleW-1:0] map_err_q4;
+  logic [  GroupPix-1:0][NumComp-1:0][SampleW-1:0] map_ones_q4;
+  logic [  GroupPix-1:0][NumComp-1:0]              map_sign_q4;
   logic [NumVectors-1:0]                           allowed_q4;
   logic                                            parity_q4;
 
@@ -182,9 +227,10 @@ module udc_pred_bp
 
   always_ff @(posedge clk) begin
     if (phase_q[GroupPix-1]) begin
-      map_err_q4 <= map_err_d4;
-      allowed_q4 <= allowed_q1;
-      parity_q4  <= parity_q1;
+      map_ones_q4 <= map_ones_d4;
+      map_sign_q4 <= map_sign_d4;
+      allowed_q4  <= allowed_q1;
+      parity_q4   <= parity_q1;
     end
   end
 
@@ -218,13 +264,18 @@ module udc_pred_bp
     end
   end
 
-  // adder tree over the nine errors
+  // adder tree over the nine errors and their sign bits
   always_comb begin
     logic [GroupPix-1:0][SadW-1:0] pixel_sum;
+    logic [  ShiftW-1:0]           sign_count;
+    sign_count = '0;
     for (int j = 0; j < GroupPix; j++) begin
-      pixel_sum[j] = SadW'(map_err_q4[j][0]) + (SadW'(map_err_q4[j][1]) + SadW'(map_err_q4[j][2]));
+      pixel_sum[j] = SadW'(map_ones_q4[j][0]) + SadW'(map_ones_q4[j][1]) + SadW'(map_ones_q4[j][2]);
+      for (int c = 0; c < NumComp; c++) begin
+        sign_count = sign_count + ShiftW'(map_sign_q4[j][c]);
+      end
     end
-    map_sad_d5 = pixel_sum[0] + (pixel_sum[1] + pixel_sum[2]);
+    map_sad_d5 = (pixel_sum[0] + pixel_sum[1]) + (pixel_sum[2] + SadW'(sign_count));
   end
 
   logic                 done_q5;
@@ -288,6 +339,6 @@ module udc_pred_bp
 
   // UNUSED INPUTS
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_d1, lbuf_bp_above[0], lbuf_bp_above[AboveWindow-1:AboveTaps+1]};
+  assign unused_inputs = ^{cfg_d1, lbuf_bp_above[0], lbuf_bp_above[AboveWindow-1:GroupPix+2]};
 
 endmodule
