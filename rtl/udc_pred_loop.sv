@@ -425,7 +425,7 @@ module udc_pred_loop
     group_d7.qp               = qp_q6;
     group_d7.bp.use_bp        = (mode_d7 == ModeBp);
     group_d7.bp.repeat_vector = (mode_d7 == ModeBp) && bp_repeat_q6;
-    group_d7.bp.vector_code   = bp_code_q6;
+    group_d7.bp.vector_code   = (mode_d7 == ModeBp) ? bp_code_q6 : '0;
     group_d7.ich_index        = ich_index_q6;
     group_d7.unit_present     = present_q6;
     group_d7.size             = size_d7;
