@@ -55,6 +55,28 @@ module udc_pred_front
   localparam int unsigned FlagBits = 1;
   localparam int unsigned MidFieldBits = 3;
 
+  // SET REGISTERS
+  // A set is written CfgSettleCycles or more before its first group arrives, so what the
+  // arrival stage derives from it is registered and no path runs from cfg_sets into flatness.
+  logic [1:0][NumComp-1:0][ThreshW-1:0] set_thresh_q;
+  logic [1:0]                           set_is444_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_thresh_q <= '0;
+      set_is444_q  <= '0;
+    end else begin
+      for (int set = 0; set < 2; set++) begin
+        set_is444_q[set] <= (cfg_sets[set].chroma == Chroma444);
+        for (int c = 0; c < NumComp; c++) begin
+          logic [BpcW-1:0] depth;
+          depth = cfg_sets[set].bpc + BpcW'((c != 0) && !cfg_sets[set].ycbcr);
+          set_thresh_q[set][c] <= ThreshW'(cfg_sets[set].flat_threshold) << (depth - BpcW'(MinBpc));
+        end
+      end
+    end
+  end
+
   // STAGE 0: ARRIVAL
   udc_cfg_t                               cfg_d1;
   udc_gtag_t                              tag_d1;
@@ -70,9 +92,10 @@ module udc_pred_front
   logic                                   flat_d1;
   logic       [ NumComp-1:0]              seen_q;
 
-  assign cfg_d1   = cfg_sets[ife_pred_group.tag.set_id];
-  assign tag_d1   = ife_pred_group.tag;
-  assign is444_d1 = (cfg_d1.chroma == Chroma444);
+  assign cfg_d1 = cfg_sets[ife_pred_group.tag.set_id];
+  assign tag_d1 = ife_pred_group.tag;
+  assign is444_d1 = set_is444_q[tag_d1.set_id];
+  assign thresh_d1 = set_thresh_q[tag_d1.set_id];
 
   // Padding repeats the last real pixel. Subsampled chroma arrives padded already.
   always_comb begin
@@ -121,18 +144,20 @@ module udc_pred_front
     left_first_d1[2] = tag_d1.line_first || (!is444_d1 && (tag_d1.group == GroupW'(1)));
   end
 
-  // flatness: every ordered pair within the threshold
+  // Flatness compares every pair of real samples. Padded luma and 4:4:4 pixels repeat a real
+  // one, so their pairs are masked instead of muxing the padding into the comparison.
   always_comb begin
     for (int c = 0; c < NumComp; c++) begin
-      logic [BpcW-1:0] depth;
-      depth = cfg_d1.bpc + BpcW'(wide_d1[c]);
-      thresh_d1[c] = ThreshW'(cfg_d1.flat_threshold) << (depth - BpcW'(MinBpc));
       comp_flat_d1[c] = 1'b1;
       for (int j = 0; j < GroupPix; j++) begin
-        logic [ThreshW:0] limit;
-        limit = (ThreshW + 1)'(pix_d1[j][c]) + (ThreshW + 1)'(thresh_d1[c]);
-        for (int k = 0; k < GroupPix; k++) begin
-          if ((ThreshW + 1)'(pix_d1[k][c]) > limit) begin
+        for (int k = j + 1; k < GroupPix; k++) begin
+          logic [SampleW-1:0] spread;
+          logic               real_pair;
+          spread = (ife_pred_group.pix[j][c] > ife_pred_group.pix[k][c]) ?
+              ife_pred_group.pix[j][c] - ife_pred_group.pix[k][c] :
+              ife_pred_group.pix[k][c] - ife_pred_group.pix[j][c];
+          real_pair = (k <= int'(tag_d1.last_pix)) || (c != 0 && !is444_d1);
+          if (real_pair && (ThreshW'(spread) > thresh_d1[c])) begin
             comp_flat_d1[c] = 1'b0;
           end
         end
