@@ -54,6 +54,30 @@ module udc_pred_front
   localparam int unsigned MinBpc = 8;
   localparam int unsigned FlagBits = 1;
   localparam int unsigned MidFieldBits = 3;
+  localparam int unsigned ExceedW = ThreshW + 2;
+
+  // Whether x > y + t, read from the sign of x - y - t - 1. One carry-save level takes the
+  // three operands, so only one carry chain lies on the arrival path of the flatness flag.
+  function automatic logic exceeds(input logic [SampleW-1:0] x, input logic [SampleW-1:0] y,
+                                   input logic [ThreshW-1:0] t);
+    logic [ExceedW-1:0] minuend;
+    logic [ExceedW-1:0] neg_y;
+    logic [ExceedW-1:0] neg_t;
+    logic [ExceedW-1:0] sum;
+    logic [ExceedW-1:0] carry;
+    logic [ExceedW-1:0] total;
+    minuend = ExceedW'(x);
+    neg_y = ~ExceedW'(y);
+    neg_t = ~ExceedW'(t);
+    sum = minuend ^ neg_y ^ neg_t;
+    carry = {
+      (minuend[ExceedW-2:0] & neg_y[ExceedW-2:0]) | (minuend[ExceedW-2:0] & neg_t[ExceedW-2:0]) |
+          (neg_y[ExceedW-2:0] & neg_t[ExceedW-2:0]),
+      1'b1
+    };
+    total = sum + carry;
+    return !total[ExceedW-1];
+  endfunction
 
   // SET REGISTERS
   // A set is written CfgSettleCycles or more before its first group arrives, so what the
@@ -151,13 +175,12 @@ module udc_pred_front
       comp_flat_d1[c] = 1'b1;
       for (int j = 0; j < GroupPix; j++) begin
         for (int k = j + 1; k < GroupPix; k++) begin
-          logic [SampleW-1:0] spread;
-          logic               real_pair;
-          spread = (ife_pred_group.pix[j][c] > ife_pred_group.pix[k][c]) ?
-              ife_pred_group.pix[j][c] - ife_pred_group.pix[k][c] :
-              ife_pred_group.pix[k][c] - ife_pred_group.pix[j][c];
+          logic real_pair;
+          logic spread;
           real_pair = (k <= int'(tag_d1.last_pix)) || (c != 0 && !is444_d1);
-          if (real_pair && (ThreshW'(spread) > thresh_d1[c])) begin
+          spread = exceeds(ife_pred_group.pix[j][c], ife_pred_group.pix[k][c], thresh_d1[c]) ||
+              exceeds(ife_pred_group.pix[k][c], ife_pred_group.pix[j][c], thresh_d1[c]);
+          if (real_pair && spread) begin
             comp_flat_d1[c] = 1'b0;
           end
         end
