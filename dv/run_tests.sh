@@ -50,7 +50,7 @@ else
 fi
 
 mkdir -p "$TB/logs" "$TB/frames" "$TB/out" "$TB/lists"
-rm -f "$TB"/logs/*.log "$TB"/logs/*.rc "$TB"/logs/unit.txt
+rm -f "$TB"/logs/*.log "$TB"/logs/*.rc "$TB"/logs/*.time "$TB"/logs/unit.txt
 
 mapfile -t all_tests < <(find "$CASES" -name '*.case' -printf '%f\n' | sed 's/\.case$//' | sort)
 
@@ -253,11 +253,13 @@ if [[ ${#ordered[@]} -gt 0 ]]; then
   run_one() {
     local name=$1
     local out=$TB/out/$name
+    local start=$SECONDS
     mkdir -p "$out"
     timeout "$TEST_TIMEOUT" "$TB/obj/udc_tb" --case "$CASES/$name.case" --corpus "$CASES/corpus.txt" \
       --frames "$TB/frames" --out "$out" --seed "$SEED" +verilator+rand+reset+2 "+verilator+seed+$SEED" \
       >"$TB/logs/$name.log" 2>&1
     echo $? >"$TB/logs/$name.rc"
+    echo $((SECONDS - start)) >"$TB/logs/$name.time"
   }
   export -f run_one
   export TB CASES SEED TEST_TIMEOUT
@@ -326,6 +328,10 @@ echo "test: measurements (make test)"
 for name in "${ordered[@]}"; do
   grep -h -e '^MEASURE ' -e '^MODEL ' "$TB/logs/$name.log" 2>/dev/null | sed 's/^MEASURE /  /; s/^MODEL /  model bytes: /'
 done
+slowest=$(for name in "${ordered[@]}"; do
+  [[ -f $TB/logs/$name.time ]] && echo "$(cat "$TB/logs/$name.time") $name"
+done | sort -rn | head -6 | awk '{printf "%s%s %s s", (NR > 1 ? ", " : ""), $2, $1}')
+[[ -n $slowest ]] && echo "test: slowest runs: $slowest"
 echo "test: total $((SECONDS - total_start)) s"
 
 echo "$passed passed, $failed failed"

@@ -434,9 +434,11 @@ void Runner::finish() {
       last = env_.accepted()[i];
     }
     const udc::Config& c = plan_[f].cfg;
-    std::printf("  frame %zu (%s): %dx%d L %d bpc %d bpp16 %d, input taken in cycles %ld to %ld, %s\n", f,
-                run_.frames[f].image.c_str(), c.pic_width, c.pic_height, c.slice_width, c.bpc, c.bpp16, first, last,
-                plan_[f].aborted ? "aborted by reset" : plan_[f].coded ? "coded" : "dropped");
+    const char* const chroma_names[] = {"4:4:4", "4:2:2", "4:2:0", "reserved"};
+    std::printf("  frame %zu (%s): %dx%d L %d h %d bpc %d %s %s%s%s bpp16 %d gap %d, input taken in cycles %ld to %ld, %s\n",
+                f, run_.frames[f].image.c_str(), c.pic_width, c.pic_height, c.slice_width, c.slice_height, c.bpc,
+                c.ycbcr ? "YCbCr" : "RGB", chroma_names[c.chroma & 3], c.ich_en ? " ICH" : "", c.bp_en ? " BP" : "",
+                c.bpp16, c.gap, first, last, plan_[f].aborted ? "aborted by reset" : plan_[f].coded ? "coded" : "dropped");
   }
 
   CheckOptions opt;
