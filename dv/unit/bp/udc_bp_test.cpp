@@ -18,7 +18,8 @@ enum class Lines { Periodic, Binary, Natural, Mixed };
 struct Scenario {
   std::string name;
   std::array<udc::Config, kCfgSets> sets;
-  std::vector<int> frames;  // set of each frame
+  std::array<bool, kCfgSets> force_bp;  // BP_EN set in a subsampled set, which must still never use BP
+  std::vector<int> frames;               // set of each frame
   Lines lines;
   int gap_percent;      // groups with extra idle cycles before them
   int short_percent;    // line changes at the shortest legal distance
@@ -35,6 +36,7 @@ std::vector<Scenario> scenarios() {
   std::vector<Scenario> list;
   list.push_back({"bp_vectors_l1024",
                   {bp_config(1024, 10, false, 8, 2), bp_config(1000, 8, true, 8, 2)},
+                  {false, false},
                   {0, 1, 0},
                   Lines::Periodic,
                   5,
@@ -42,6 +44,7 @@ std::vector<Scenario> scenarios() {
                   true});
   list.push_back({"bp_rgb8_l20",
                   {bp_config(20, 8, false, 8, 3), bp_config(16, 8, false, 8, 2)},
+                  {false, false},
                   {0, 1, 1, 0, 1},
                   Lines::Mixed,
                   15,
@@ -49,6 +52,7 @@ std::vector<Scenario> scenarios() {
                   false});
   list.push_back({"bp_ycc12_l100",
                   {bp_config(100, 12, true, 8, 2), bp_config(124, 12, false, 8, 2)},
+                  {false, false},
                   {0, 1, 0, 1},
                   Lines::Mixed,
                   15,
@@ -57,6 +61,7 @@ std::vector<Scenario> scenarios() {
   // Two-level samples make equal costs common.
   list.push_back({"bp_ties",
                   {bp_config(64, 8, false, 8, 2), bp_config(148, 10, true, 8, 2)},
+                  {false, false},
                   {0, 1, 0, 1},
                   Lines::Binary,
                   10,
@@ -64,14 +69,24 @@ std::vector<Scenario> scenarios() {
                   false});
   list.push_back({"bp_natural",
                   {bp_config(256, 12, false, 8, 2), bp_config(200, 10, true, 8, 2)},
+                  {false, false},
                   {0, 1},
                   Lines::Natural,
                   10,
                   80,
                   false});
   list.push_back({"bp_off",
-                  {bp_config(64, 8, false, 8, 2, false), with_chroma(bp_config(64, 10, true, 8, 2, false), 1)},
-                  {0, 1, 0},
+                  {bp_config(64, 8, false, 8, 2), bp_config(64, 10, true, 8, 2, false)},
+                  {false, false},
+                  {0, 1, 0, 1},
+                  Lines::Periodic,
+                  10,
+                  80,
+                  false});
+  list.push_back({"bp_subsampled",
+                  {bp_config(64, 10, true, 8, 2), with_chroma(bp_config(64, 10, true, 8, 2, false), 1)},
+                  {false, true},
+                  {1, 0, 1},
                   Lines::Periodic,
                   10,
                   80,
@@ -349,7 +364,11 @@ int BpTest::run() {
   build();
 
   Bits cfg_bits(kCfgSets * cfg_layout().total());
-  for (int s = 0; s < kCfgSets; ++s) pack_cfg(cfg_bits, s, sc_.sets[s], drv_[s]);
+  for (int s = 0; s < kCfgSets; ++s) {
+    udc::Config packed = sc_.sets[s];
+    if (sc_.force_bp[s]) packed.bp_en = true;
+    pack_cfg(cfg_bits, s, packed, drv_[s]);
+  }
   to_port(top_->cfg_sets, cfg_bits);
 
   drive_idle();
