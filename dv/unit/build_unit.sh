@@ -26,6 +26,7 @@ case $test_name in
     exe=udc_loop_test
     sources=(udc_pkg.sv udc_ram_sp.sv udc_ram_1r1w.sv udc_lbuf.sv udc_pred_front.sv udc_pred_loop.sv udc_pred.sv
       chk/udc_lbuf_chk.sv chk/udc_pred_chk.sv)
+    optional=(udc_ich*.sv udc_pred_bp*.sv chk/udc_ich*_chk.sv chk/udc_pred_bp*_chk.sv)
     bench=("$unit/loop/udc_loop_tb.sv" "$unit/loop/udc_loop_test.cpp")
     ;;
   smux)

@@ -1,4 +1,4 @@
-// Unit testbench top of the predictor and line store, wired as in the slice core.
+// Unit testbench top of the predictor, history and line store, wired as in the slice core.
 module udc_loop_tb
   import udc_pkg::*;
 (
@@ -34,12 +34,12 @@ module udc_loop_tb
 
   logic                            lbuf_pred_above_valid;
   udc_pixel_t    [AboveWindow-1:0] lbuf_pred_above;
+  logic                            ich_pred_cand_valid;
   udc_ich_cand_t                   ich_pred_cand;
   udc_bp_dec_t                     bp_pred_dec;
 
-  // tied off as in the slice core
-  assign ich_pred_cand = '0;
-  assign bp_pred_dec   = '0;
+  // BP tied off as in the slice core
+  assign bp_pred_dec = '0;
 
   udc_lbuf u_lbuf (
       .clk                  (clk),
@@ -55,6 +55,23 @@ module udc_loop_tb
       .pred_lbuf_wr_comp    (pred_lbuf_wr_comp)
   );
 
+  udc_ich u_ich (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_sets            (cfg_sets),
+      .ife_ich_group_valid (ife_core_group_valid),
+      .ife_ich_group       (ife_core_group),
+      .lbuf_ich_above_valid(lbuf_pred_above_valid),
+      .lbuf_ich_above      (lbuf_pred_above),
+      .rc_ich_qp_valid     (rc_pred_qp_valid),
+      .rc_ich_qp           (rc_pred_qp),
+      .pred_ich_rec_valid  (pred_lbuf_wr_valid),
+      .pred_ich_rec_tag    (pred_lbuf_wr_tag),
+      .pred_ich_rec_pix    (pred_lbuf_wr_pix),
+      .ich_pred_cand_valid (ich_pred_cand_valid),
+      .ich_pred_cand       (ich_pred_cand)
+  );
+
   udc_pred u_pred (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -68,7 +85,7 @@ module udc_loop_tb
       .pred_rc_qp_req_flat  (pred_rc_qp_req_flat),
       .rc_pred_qp_valid     (rc_pred_qp_valid),
       .rc_pred_qp           (rc_pred_qp),
-      .ich_pred_cand_valid  (1'b0),
+      .ich_pred_cand_valid  (ich_pred_cand_valid),
       .ich_pred_cand        (ich_pred_cand),
       .bp_pred_dec_valid    (1'b0),
       .bp_pred_dec          (bp_pred_dec),

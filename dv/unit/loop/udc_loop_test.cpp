@@ -35,6 +35,11 @@ udc::Config tuned(udc::Config cfg, int flat_threshold, int flat_qp) {
   return cfg;
 }
 
+udc::Config with_ich(udc::Config cfg) {
+  cfg.ich_en = true;
+  return cfg;
+}
+
 std::vector<Scenario> scenarios() {
   std::vector<Scenario> list;
   list.push_back({"loop_rgb8_l16",
@@ -89,6 +94,37 @@ std::vector<Scenario> scenarios() {
                    {0, make_config(1024, 8, 128, true, 8, 1), Qps::Model, Content::Edges}},
                   10,
                   100});
+  // The history candidate joins the loop at its entry.
+  list.push_back({"loop_ich",
+                  {{0, with_ich(make_config(16, 8, 137, false, 8, 4)), Qps::Model, Content::Edges},
+                   {1, with_ich(make_config(20, 10, 160, true, 8, 4)), Qps::Walk, Content::Extremes},
+                   {0, with_ich(make_config(16, 8, 137, false, 8, 4)), Qps::Random, Content::Natural},
+                   {1, make_config(20, 10, 160, true, 8, 2), Qps::Model, Content::Edges},
+                   {0, with_ich(make_config(24, 12, 192, false, 8, 4)), Qps::Model, Content::Flat}},
+                  15,
+                  80});
+  list.push_back({"loop_ich_l1024",
+                  {{0, with_ich(make_config(1024, 10, 128, false, 8, 1)), Qps::Model, Content::Natural},
+                   {1, with_ich(make_config(1024, 8, 96, true, 8, 1)), Qps::Walk, Content::Edges}},
+                  5,
+                  50});
+  // Subsampled chroma: one chroma unit in most groups, two in the last group of odd G.
+  list.push_back({"loop_ycc422",
+                  {{0, with_chroma(make_config(16, 8, 160, true, 8, 4), udc::kChroma422), Qps::Model, Content::Natural},
+                   {1, with_chroma(make_config(20, 10, 192, true, 8, 4), udc::kChroma422), Qps::Random,
+                    Content::Edges},
+                   {0, with_chroma(make_config(28, 12, 192, true, 8, 4), udc::kChroma422), Qps::Walk,
+                    Content::Natural}},
+                  15,
+                  80});
+  list.push_back({"loop_ycc420",
+                  {{0, with_chroma(make_config(20, 8, 160, true, 8, 4), udc::kChroma420), Qps::Model, Content::Natural},
+                   {1, with_chroma(make_config(28, 10, 192, true, 9, 3), udc::kChroma420), Qps::Random,
+                    Content::Edges},
+                   {0, with_chroma(make_config(24, 10, 192, true, 8, 4), udc::kChroma420), Qps::Walk,
+                    Content::Natural}},
+                  15,
+                  80});
   return list;
 }
 
@@ -96,6 +132,7 @@ std::vector<Scenario> scenarios() {
 struct Expected {
   Tag tag;
   std::array<udc::Pixel, udc::kGroupPix> pix{};  // coded source as sent
+  int present = 0;                               // components the group codes
   bool flat = false;
   int qp = 0;
   udc::GroupOut out;
@@ -135,7 +172,7 @@ class LoopTest {
   std::deque<long> await_request_;
   std::deque<long> await_exit_;
   std::map<uint64_t, long> qp_due_;
-  std::array<long, 2> modes_{};
+  std::array<long, 4> modes_{};
 };
 
 void LoopTest::code_frame(size_t f) {
@@ -147,7 +184,6 @@ void LoopTest::code_frame(size_t f) {
   const udc::Picture pic = make_picture(cfg, spec.content, rng_);
   const udc::CodedPicture coded = udc::to_coded(cfg, pic);
   const int rows = cfg.pic_height / cfg.slice_height;
-  const int L = cfg.slice_width;
   int walk = static_cast<int>(rng_() % (drv.qp_max + 1));
 
   for (int row = 0; row < rows; ++row) {
@@ -165,10 +201,14 @@ void LoopTest::code_frame(size_t f) {
         e.frame = static_cast<int>(f);
         e.index = static_cast<long>(groups_.size());
         udc::GroupIn in = ctx.make_input(n);
+        // a chroma unit holds samples 3u to 3u + 2 of its line, padded by the last
+        // real one, and a component the group does not code is zero
         for (int c = 0; c < udc::kNumComp; ++c) {
-          const int start = plan.layout[n].unit[c].start;
+          const udc::UnitPlace& place = plan.layout[n].unit[c];
+          if (!place.present) continue;
+          e.present |= 1 << c;
           for (int j = 0; j < udc::kGroupPix; ++j) {
-            const int x = std::min(start + j, L - 1);
+            const int x = std::min(place.start + j, place.line_len - 1);
             in.unit[c].src[j] = coded.at(x, y, c);
             e.pix[j][c] = in.unit[c].src[j];
           }
@@ -187,7 +227,7 @@ void LoopTest::code_frame(size_t f) {
         e.out = udc::code_group(fmt, in);
         if (spec.qps == Qps::Model) rc.report_size(n, e.out.size);
         ctx.finish_group(n, e.out);
-        ++modes_[e.out.mode == udc::Mode::Mid ? 1 : 0];
+        ++modes_[static_cast<size_t>(e.out.mode)];
         groups_.push_back(e);
       }
     }
@@ -248,9 +288,12 @@ void LoopTest::check_exit(uint64_t cycle) {
   expect("qp", static_cast<long long>(got.get(l, "qp")), e.qp);
   expect("bp", static_cast<long long>(got.get(l, "bp")), 0);
   expect("size", static_cast<long long>(got.get(l, "size")), e.out.size);
+  const bool ich = e.out.mode == udc::Mode::Ich;
   for (int c = 0; c < udc::kNumComp; ++c) {
     const std::string comp = "[" + std::to_string(c) + "]";
-    expect("unit_present" + comp, static_cast<long long>(got.get(l, "unit_present", c)), 1);
+    const bool present = (e.present >> c) & 1;
+    expect("unit_present" + comp, static_cast<long long>(got.get(l, "unit_present", c)), present);
+    if (!present || ich) continue;
     expect("width" + comp, static_cast<long long>(got.get(l, "width", c)), e.out.width[c]);
     expect("prefix" + comp, static_cast<long long>(got.get(l, "prefix", c)), e.out.prefix[c]);
     for (int j = 0; j < udc::kGroupPix; ++j) {
@@ -259,6 +302,10 @@ void LoopTest::check_exit(uint64_t cycle) {
              static_cast<long long>(got.get(l, "value", 3 * c + j)), e.out.q[c][j] & mask);
     }
   }
+  if (ich)
+    for (int j = 0; j < udc::kGroupPix; ++j)
+      expect("ich_index[" + std::to_string(j) + "]", static_cast<long long>(got.get(l, "ich_index", j)),
+             e.out.ich_index[j]);
 
   // size, line-store write and their tags
   const uint32_t tag = pack_tag(e.tag);
@@ -267,12 +314,13 @@ void LoopTest::check_exit(uint64_t cycle) {
   expect("pred_rc_size_tag", top_->pred_rc_size_tag, tag);
   expect("pred_lbuf_wr_valid", top_->pred_lbuf_wr_valid, 1);
   expect("pred_lbuf_wr_tag", top_->pred_lbuf_wr_tag, tag);
-  expect("pred_lbuf_wr_comp", top_->pred_lbuf_wr_comp, 7);
+  expect("pred_lbuf_wr_comp", top_->pred_lbuf_wr_comp, e.present);
   const Bits rec = from_port(top_->pred_lbuf_wr_pix);
   for (int j = 0; j < udc::kGroupPix; ++j)
     for (int c = 0; c < udc::kNumComp; ++c)
-      expect("rec[" + std::to_string(j) + "][" + std::to_string(c) + "]",
-             static_cast<long long>(rec.get(j * kPixelBits + c * kSampleBits, kSampleBits)), e.out.rec[c][j]);
+      if ((e.present >> c) & 1)
+          expect("rec[" + std::to_string(j) + "][" + std::to_string(c) + "]",
+               static_cast<long long>(rec.get(j * kPixelBits + c * kSampleBits, kSampleBits)), e.out.rec[c][j]);
 }
 
 // RUN
@@ -386,8 +434,12 @@ int LoopTest::run() {
     }
     if (verdict_.failed() && !args_.verbose) break;
   }
+  bool ich_frames = false;
+  for (const Frame& frame : frames_) ich_frames = ich_frames || frame.drv.ich_on;
+  if (ich_frames && modes_[static_cast<size_t>(udc::Mode::Ich)] == 0 && !verdict_.failed())
+    verdict_.error(clock_.cycle(), "coverage: ICH is enabled but no group is coded in ICH mode");
   verdict_.note(std::to_string(total) + " groups, " + std::to_string(modes_[0]) + " MAP, " +
-                std::to_string(modes_[1]) + " midpoint");
+                std::to_string(modes_[2]) + " midpoint, " + std::to_string(modes_[3]) + " ICH");
   return verdict_.finish();
 }
 
