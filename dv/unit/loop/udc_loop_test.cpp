@@ -40,6 +40,11 @@ udc::Config with_ich(udc::Config cfg) {
   return cfg;
 }
 
+udc::Config with_bp(udc::Config cfg) {
+  cfg.bp_en = true;
+  return cfg;
+}
+
 std::vector<Scenario> scenarios() {
   std::vector<Scenario> list;
   list.push_back({"loop_rgb8_l16",
@@ -108,6 +113,14 @@ std::vector<Scenario> scenarios() {
                    {1, with_ich(make_config(1024, 8, 96, true, 8, 1)), Qps::Walk, Content::Edges}},
                   5,
                   50});
+  // BP decided inside the predictor, from group n - 2
+  list.push_back({"loop_bp",
+                  {{0, with_bp(make_config(64, 10, 128, false, 8, 2)), Qps::Model, Content::Edges},
+                   {1, with_bp(with_ich(make_config(100, 8, 160, true, 8, 2))), Qps::Walk, Content::Natural},
+                   {0, with_bp(make_config(64, 10, 128, false, 8, 2)), Qps::Random, Content::Natural},
+                   {1, with_bp(make_config(1024, 12, 192, false, 8, 1)), Qps::Model, Content::Edges}},
+                  10,
+                  80});
   // Subsampled chroma: one chroma unit in most groups, two in the last group of odd G.
   list.push_back({"loop_ycc422",
                   {{0, with_chroma(make_config(16, 8, 160, true, 8, 4), udc::kChroma422), Qps::Model, Content::Natural},
@@ -175,6 +188,27 @@ class LoopTest {
   std::array<long, 4> modes_{};
 };
 
+// BP decision input of group k from the source of group k - 2 and the reconstructed line above
+udc::BpIn bp_input(const udc::Format& fmt, const udc::CodedPicture& coded, const udc::SliceContext& ctx, int L, int y,
+                   int line, int k) {
+  udc::BpIn in;
+  in.k = k;
+  in.first_line = line == 0;
+  in.last_vector = ctx.last_bp();
+  const int i2 = udc::kGroupPix * (k - 2);
+  for (int idx = 0; idx < udc::kBpMaxVector + udc::kGroupPix; ++idx) {
+    const int pos = i2 - udc::kBpMaxVector + idx;
+    if (pos < 0) continue;
+    for (int c = 0; c < udc::kNumComp; ++c) in.src[idx][c] = coded.at(std::min(pos, L - 1), y, c);
+  }
+  if (line > 0)
+    for (int t = 0; t < udc::kGroupPix + 1; ++t)
+      for (int c = 0; c < udc::kNumComp; ++c)
+        in.above[t][c] = ctx.rec_line(line - 1, c)[std::clamp(i2 - 1 + t, 0, L - 1)];
+  for (int c = 0; c < udc::kNumComp; ++c) in.mid[c] = udc::midpoint(fmt, c);
+  return in;
+}
+
 void LoopTest::code_frame(size_t f) {
   const FrameSpec& spec = sc_.frames[f];
   const Frame& frame = frames_[f];
@@ -224,6 +258,7 @@ void LoopTest::code_frame(size_t f) {
         }
         e.flat = in.flat;
         e.qp = in.qp;
+        if (drv.bp_on) in.bp = udc::bp_decide(bp_input(fmt, coded, ctx, cfg.slice_width, y, l, k));
         e.out = udc::code_group(fmt, in);
         if (spec.qps == Qps::Model) rc.report_size(n, e.out.size);
         ctx.finish_group(n, e.out);
@@ -286,7 +321,14 @@ void LoopTest::check_exit(uint64_t cycle) {
   expect("mode", static_cast<long long>(got.get(l, "mode")), static_cast<int>(e.out.mode));
   expect("flat", static_cast<long long>(got.get(l, "flat")), e.flat);
   expect("qp", static_cast<long long>(got.get(l, "qp")), e.qp);
-  expect("bp", static_cast<long long>(got.get(l, "bp")), 0);
+  // use_bp, repeat_vector and vector_code are checked in BP groups only
+  if (e.out.mode == udc::Mode::Bp) {
+    const int bp = static_cast<int>(got.get(l, "bp"));
+    expect("use_bp", (bp >> (udc::kBpVectorBits + 1)) & 1, 1);
+    expect("repeat_vector", (bp >> udc::kBpVectorBits) & 1, e.out.bp.repeat);
+    if (!e.out.bp.repeat)
+      expect("vector_code", bp & ((1 << udc::kBpVectorBits) - 1), e.out.bp.vector - udc::kBpMinVector);
+  }
   expect("size", static_cast<long long>(got.get(l, "size")), e.out.size);
   const bool ich = e.out.mode == udc::Mode::Ich;
   for (int c = 0; c < udc::kNumComp; ++c) {
@@ -436,10 +478,15 @@ int LoopTest::run() {
   }
   bool ich_frames = false;
   for (const Frame& frame : frames_) ich_frames = ich_frames || frame.drv.ich_on;
+  bool bp_frames = false;
+  for (const Frame& frame : frames_) bp_frames = bp_frames || frame.drv.bp_on;
   if (ich_frames && modes_[static_cast<size_t>(udc::Mode::Ich)] == 0 && !verdict_.failed())
     verdict_.error(clock_.cycle(), "coverage: ICH is enabled but no group is coded in ICH mode");
+  if (bp_frames && modes_[static_cast<size_t>(udc::Mode::Bp)] == 0 && !verdict_.failed())
+    verdict_.error(clock_.cycle(), "coverage: BP is enabled but no group is coded in BP mode");
   verdict_.note(std::to_string(total) + " groups, " + std::to_string(modes_[0]) + " MAP, " +
-                std::to_string(modes_[2]) + " midpoint, " + std::to_string(modes_[3]) + " ICH");
+                std::to_string(modes_[2]) + " midpoint, " + std::to_string(modes_[3]) + " ICH, " +
+                std::to_string(modes_[1]) + " BP");
   return verdict_.finish();
 }
 
