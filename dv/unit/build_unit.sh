@@ -6,7 +6,6 @@ if [[ $# -lt 4 ]]; then
   exit 2
 fi
 test_name=$1
-optional=()
 rtl=$(cd "$2" && pwd)
 obj=$3
 model_lib=$(realpath "$4")
@@ -15,60 +14,31 @@ unit=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
 model_dir=$(cd "$unit/../model" && pwd)
 
 case $test_name in
-  rc)
-    top=udc_rc_tb
-    exe=udc_rc_test
-    sources=(udc_pkg.sv udc_rate_seq.sv udc_rc.sv chk/udc_rc_chk.sv)
-    bench=("$unit/rc/udc_rc_tb.sv" "$unit/rc/udc_rc_test.cpp")
-    ;;
-  loop)
-    top=udc_loop_tb
-    exe=udc_loop_test
-    sources=(udc_pkg.sv udc_ram_sp.sv udc_ram_1r1w.sv udc_lbuf.sv udc_pred_front.sv udc_pred_loop.sv udc_pred.sv
-      chk/udc_lbuf_chk.sv chk/udc_pred_chk.sv)
-    optional=(udc_ich*.sv udc_pred_bp*.sv chk/udc_ich*_chk.sv chk/udc_pred_bp*_chk.sv)
-    bench=("$unit/loop/udc_loop_tb.sv" "$unit/loop/udc_loop_test.cpp")
-    ;;
-  smux)
-    top=udc_mux_tb
-    exe=udc_mux_test
-    sources=(udc_pkg.sv udc_ram_sp.sv udc_ram_1r1w.sv udc_rate_seq.sv udc_smux_fifo.sv udc_smux.sv
-      udc_rbuf_store.sv udc_rbuf_sched.sv udc_rbuf.sv chk/udc_smux_chk.sv chk/udc_rbuf_chk.sv)
-    bench=("$unit/smux/udc_mux_tb.sv" "$unit/smux/udc_mux_test.cpp")
-    ;;
-  ich)
-    top=udc_ich_tb
-    exe=udc_ich_test
-    sources=(udc_pkg.sv udc_ram_sp.sv udc_ram_1r1w.sv)
-    optional=(udc_ich*.sv chk/udc_ich*_chk.sv)
-    bench=("$unit/ich/udc_ich_tb.sv" "$unit/ich/udc_ich_test.cpp")
-    ;;
-  bp)
-    top=udc_bp_tb
-    exe=udc_bp_test
-    sources=(udc_pkg.sv udc_ram_sp.sv udc_ram_1r1w.sv)
-    optional=(udc_pred_bp*.sv chk/udc_pred_bp*_chk.sv)
-    bench=("$unit/bp/udc_bp_tb.sv" "$unit/bp/udc_bp_test.cpp")
-    ;;
+  rc) top=udc_rc_tb exe=udc_rc_test bench=("$unit/rc/udc_rc_tb.sv" "$unit/rc/udc_rc_test.cpp") ;;
+  loop) top=udc_loop_tb exe=udc_loop_test bench=("$unit/loop/udc_loop_tb.sv" "$unit/loop/udc_loop_test.cpp") ;;
+  smux) top=udc_mux_tb exe=udc_mux_test bench=("$unit/smux/udc_mux_tb.sv" "$unit/smux/udc_mux_test.cpp") ;;
+  ich) top=udc_ich_tb exe=udc_ich_test bench=("$unit/ich/udc_ich_tb.sv" "$unit/ich/udc_ich_test.cpp") ;;
+  bp) top=udc_bp_tb exe=udc_bp_test bench=("$unit/bp/udc_bp_tb.sv" "$unit/bp/udc_bp_test.cpp") ;;
   *)
     echo "build_unit: unknown test $test_name" >&2
     exit 2
     ;;
 esac
 
-# A unit may be split into several files, so its files are taken by name pattern.
-# A pattern that matches nothing leaves the top without its module, and the build fails.
+# The design's own file lists name every source, so a unit that is split into
+# more files needs no change here. Only the hierarchy under the bench top is
+# elaborated, and checkers bound to modules outside it stay out.
 files=()
-for source in "${sources[@]}"; do
-  files+=("$rtl/$source")
+for list in "$rtl/udc_top.f" "$rtl/chk/udc_chk.f"; do
+  if [[ ! -f $list ]]; then
+    echo "build_unit: file list $list is missing" >&2
+    exit 1
+  fi
+  while read -r entry; do
+    [[ -z $entry || $entry == +* || $entry == -* || $entry == //* || $entry == \#* ]] && continue
+    files+=("$rtl/${entry#rtl/}")
+  done <"$list"
 done
-shopt -s nullglob
-for pattern in "${optional[@]}"; do
-  for source in "$rtl"/$pattern; do
-    files+=("$source")
-  done
-done
-shopt -u nullglob
 
 mkdir -p "$obj"
 

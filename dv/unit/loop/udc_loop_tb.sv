@@ -36,10 +36,6 @@ module udc_loop_tb
   udc_pixel_t    [AboveWindow-1:0] lbuf_pred_above;
   logic                            ich_pred_cand_valid;
   udc_ich_cand_t                   ich_pred_cand;
-  udc_bp_dec_t                     bp_pred_dec;
-
-  // BP tied off as in the slice core
-  assign bp_pred_dec = '0;
 
   udc_lbuf u_lbuf (
       .clk                  (clk),
@@ -87,8 +83,6 @@ module udc_loop_tb
       .rc_pred_qp           (rc_pred_qp),
       .ich_pred_cand_valid  (ich_pred_cand_valid),
       .ich_pred_cand        (ich_pred_cand),
-      .bp_pred_dec_valid    (1'b0),
-      .bp_pred_dec          (bp_pred_dec),
       .pred_rc_size_valid   (pred_rc_size_valid),
       .pred_rc_size         (pred_rc_size),
       .pred_rc_size_tag     (pred_rc_size_tag),
