@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/udc_ram_pkg.sv
 rtl/udc_pkg.sv
 rtl/udc_rst_sync.sv
 rtl/udc_ram_sp.sv
@@ -10,7 +11,9 @@ rtl/udc_cfg.sv
 rtl/udc_ife_csc.sv
 rtl/udc_ife_deal.sv
 rtl/udc_ife.sv
+rtl/udc_lbuf_lane.sv
 rtl/udc_lbuf.sv
+rtl/udc_pred_bp.sv
 rtl/udc_pred_front.sv
 rtl/udc_pred_loop.sv
 rtl/udc_pred.sv
