@@ -96,41 +96,22 @@ export BUILD_DIR=$build SEED=$seed
 start=$SECONDS
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$run_list"
 
-# Scenarios listed as known issues (test/scenario and a reason) are reported but not counted.
-declare -A known
-known_list=$root/dv/tests/known_issues.txt
-if [[ -f $known_list ]]; then
-  while read -r name reason; do
-    [[ $name == */* ]] && known[$name]=$reason
-  done <"$known_list"
-fi
-
 while read -r test_name scenario _; do
   log=$build/logs/${test_name}_$scenario.log
   rc=$(cat "$log.rc" 2>/dev/null || echo missing)
   verdict=$(grep -m1 -E '^(PASS|FAIL) ' "$log")
-  listed=${known[$test_name/$scenario]+x}
   if [[ $rc == 0 && $verdict == PASS* ]]; then
-    if [[ -n $listed ]]; then
-      echo "$verdict [listed as a known issue, now passes]"
-    else
-      echo "$verdict"
-    fi
+    echo "$verdict"
     passed=$((passed + 1))
   else
     if [[ $verdict == FAIL* ]]; then
-      text=$verdict
+      echo "$verdict"
     elif [[ $rc == 124 ]]; then
-      text="FAIL $test_name/$scenario: timed out"
+      echo "FAIL $test_name/$scenario: timed out"
     else
-      text="FAIL $test_name/$scenario: exit $rc without a verdict: $(grep -m1 -iE 'error|abort' "$log")"
+      echo "FAIL $test_name/$scenario: exit $rc without a verdict: $(grep -m1 -iE 'error|abort' "$log")"
     fi
-    if [[ -n $listed ]]; then
-      echo "KNOWN-${text} [${known[$test_name/$scenario]}]"
-    else
-      echo "$text"
-      failed=$((failed + 1))
-    fi
+    failed=$((failed + 1))
   fi
 done <"$run_list"
 echo "unit: runs took $((SECONDS - start)) s"
