@@ -100,7 +100,7 @@ module udc_ich_chk
   window_latency_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     ife_ich_group_valid |-> ##LbufLatency lbuf_ich_above_valid)
-  else $error("line-above window not at the lookup");
+  else $error("line-above window not two cycles after the group");
 
   qp_latency_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
