@@ -15,16 +15,24 @@ module udc_lbuf
     input  logic          [    NumComp-1:0] pred_lbuf_wr_comp
 );
 
-  localparam int unsigned LinePosW = PosW + 2;
-  localparam int unsigned WordCountW = $clog2(MaxSliceWidth / 4) + 1;
+  localparam int unsigned LinePosW = PosW + 2;  // signed, covers p - 2 to p + 4
+  localparam int unsigned WordPix = 4;
+  localparam int unsigned SlotW = $clog2(WordPix);
+  localparam int unsigned WordAddrW = $clog2(MaxSliceWidth / WordPix);
+  localparam int unsigned WordCountW = WordAddrW + 1;
+  localparam int unsigned WindowWords = 3;
+  localparam int unsigned EntryW = $clog2(WindowWords);
+  localparam int unsigned WindowPix = WindowWords * WordPix;
+  localparam int unsigned WindowBack = 2;
+  localparam int unsigned QueueCountW = 3;
   localparam int unsigned UnitW = GroupW - 1;
+  localparam int unsigned PositionSets = 2;  // luma, chroma
 
   // Each component has a lane of its own, so a group writes exactly the components it codes
   // although the macros have no write mask. A subsampled chroma lane is indexed by chroma
   // position, and a 4:2:0 lane skips the lines that do not carry its component, so it
   // keeps the nearest earlier line that did.
   typedef struct packed {
-    logic                  active;
     logic [LinePosW-1:0]   pos;
     logic [LinePosW-1:0]   last_pos;
     logic [WordCountW-1:0] words;
@@ -55,14 +63,11 @@ module udc_lbuf
     lane.words = WordCountW'((width + LinePosW'(3)) >> 2);
     remain = width - lane.pos;
     if (!subsampled) begin
-      lane.active = 1'b1;
       lane.line_first = tag.line_first;
       lane.line_last = tag.line_last;
       lane.first_line = tag.first_line;
       lane.last = tag.last_pix;
     end else begin
-      lane.active = (comp == 1) ? tag.chroma_lines[0] && !tag.group[0] :
-          tag.chroma_lines[1] && (tag.group[0] || tag.line_last);
       lane.line_first = (unit == '0);
       lane.line_last = (remain <= LinePosW'(GroupPix));
       lane.first_line = tag.first_line || ((cfg.chroma == Chroma420) && (tag.line == LineW'(1)));
@@ -72,28 +77,89 @@ module udc_lbuf
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // LANES
-  udc_cfg_t group_cfg;
-  udc_cfg_t write_cfg;
-  logic     slice_start;
-  logic     window_valid_q1;
+  // POSITION SETS
+  // The two chroma lanes always share their positions, so the window is decoded once for
+  // luma and once for chroma.
+  udc_cfg_t                                                       group_cfg;
+  udc_cfg_t                                                       write_cfg;
+  logic                                                           slice_start;
+  logic                                                           window_valid_q1;
+  lane_group_t [PositionSets-1:0]                                 group_place;
+  lane_group_t [PositionSets-1:0]                                 write_place;
+  logic        [PositionSets-1:0][AboveWindow-1:0][WindowPix-1:0] window_pick_q1;
+  logic        [PositionSets-1:0][QueueCountW-1:0]                group_pop_q1;
 
   assign group_cfg = cfg_sets[ife_lbuf_group_tag.set_id];
   assign write_cfg = cfg_sets[pred_lbuf_wr_tag.set_id];
   assign slice_start = ife_lbuf_group_valid && ife_lbuf_group_tag.line_first &&
       ife_lbuf_group_tag.first_line;
 
+  for (genvar set = 0; set < PositionSets; set++) begin : gen_position
+    logic [  WordAddrW-1:0]                low_word;
+    logic [  WordAddrW-1:0]                next_low;
+    logic [AboveWindow-1:0][WindowPix-1:0] window_pick;
+    logic [QueueCountW-1:0]                group_pop;
+
+    assign group_place[set] = lane_group(group_cfg, ife_lbuf_group_tag, set);
+    assign write_place[set] = lane_group(write_cfg, pred_lbuf_wr_tag, set);
+
+    assign low_word = (group_place[set].pos < LinePosW'(WindowBack)) ? '0 :
+        WordAddrW'((group_place[set].pos - LinePosW'(WindowBack)) >> SlotW);
+    assign next_low = WordAddrW'((group_place[set].pos + LinePosW'(GroupPix - WindowBack)) >> SlotW);
+
+    always_comb begin
+      for (int o = 0; o < AboveWindow; o++) begin
+        logic [LinePosW-1:0] pos;
+        logic [  EntryW-1:0] entry;
+        pos = group_place[set].pos + LinePosW'(o) - LinePosW'(WindowBack);
+        if (pos[LinePosW-1]) begin
+          pos = '0;
+        end else if (pos > group_place[set].last_pos) begin
+          pos = group_place[set].last_pos;
+        end
+        entry = EntryW'(WordAddrW'(pos >> SlotW) - low_word);
+        window_pick[o] = WindowPix'(1) << (int'(entry) * WordPix + int'(pos[SlotW-1:0]));
+      end
+    end
+
+    // Words leave the queue once no later group of the line needs them. A first line has
+    // no line above, so it leaves the queue to the next line.
+    always_comb begin
+      if (group_place[set].first_line) begin
+        group_pop = '0;
+      end else if (group_place[set].line_last) begin
+        group_pop = QueueCountW'(group_place[set].words - WordCountW'(low_word));
+      end else begin
+        group_pop = QueueCountW'(next_low - low_word);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ife_lbuf_group_valid) begin
+        window_pick_q1[set] <= window_pick;
+        group_pop_q1[set]   <= group_pop;
+      end
+    end
+  end
+
+  // LANES
+  // Cb unit u is coded in group 2u and Cr unit u in group min(2u + 1, G - 1).
+  logic [NumComp-1:0] group_codes;
+
+  always_comb begin
+    group_codes = '1;
+    if (group_cfg.chroma != Chroma444) begin
+      group_codes[1] = ife_lbuf_group_tag.chroma_lines[0] && !ife_lbuf_group_tag.group[0];
+      group_codes[2] = ife_lbuf_group_tag.chroma_lines[1] &&
+          (ife_lbuf_group_tag.group[0] || ife_lbuf_group_tag.line_last);
+    end
+  end
+
   for (genvar c = 0; c < NumComp; c++) begin : gen_lane
-    // A group reads and a write sets different fields of its lane.
-    // verilator lint_off UNUSEDSIGNAL
-    lane_group_t                   group_lane;
-    lane_group_t                   write_lane;
-    // verilator lint_on UNUSEDSIGNAL
+    localparam int unsigned Set = (c == 0) ? 0 : 1;
+
     udc_sample_t [   GroupPix-1:0] write_samples;
     udc_sample_t [AboveWindow-1:0] lane_window;
-
-    assign group_lane = lane_group(group_cfg, ife_lbuf_group_tag, c);
-    assign write_lane = lane_group(write_cfg, pred_lbuf_wr_tag, c);
 
     for (genvar j = 0; j < GroupPix; j++) begin : gen_sample
       assign write_samples[j] = pred_lbuf_wr_pix[j][c];
@@ -104,20 +170,19 @@ module udc_lbuf
         .rst_n           (rst_n),
         .slice_start     (slice_start),
         .early_fetch     (early_fetch_q[c]),
-        .group_valid     (ife_lbuf_group_valid && group_lane.active),
-        .group_pos       (group_lane.pos),
-        .group_last_pos  (group_lane.last_pos),
-        .group_words     (group_lane.words),
-        .group_line_first(group_lane.line_first),
-        .group_line_last (group_lane.line_last),
-        .group_first_line(group_lane.first_line),
+        .group_valid     (ife_lbuf_group_valid && group_codes[c]),
+        .group_words     (group_place[Set].words),
+        .group_line_first(group_place[Set].line_first),
+        .group_first_line(group_place[Set].first_line),
+        .window_pick_q1  (window_pick_q1[Set]),
+        .group_pop_q1    (group_pop_q1[Set]),
         .window          (lane_window),
         .wr_valid        (pred_lbuf_wr_valid && pred_lbuf_wr_comp[c]),
-        .wr_pos          (write_lane.pos),
-        .wr_last         (write_lane.last),
-        .wr_line_first   (write_lane.line_first),
-        .wr_line_last    (write_lane.line_last),
-        .wr_first_line   (write_lane.first_line),
+        .wr_pos          (write_place[Set].pos),
+        .wr_last         (write_place[Set].last),
+        .wr_line_first   (write_place[Set].line_first),
+        .wr_line_last    (write_place[Set].line_last),
+        .wr_first_line   (write_place[Set].first_line),
         .wr_samples      (write_samples)
     );
 

@@ -2,28 +2,29 @@
 module udc_lbuf_lane
   import udc_pkg::*;
 #(
-    localparam int unsigned LinePosW = PosW + 2,  // signed, covers p - 2 to p + 4
-    localparam int unsigned WordCountW = $clog2(MaxSliceWidth / 4) + 1
+    localparam int unsigned LinePosW = PosW + 2,
+    localparam int unsigned WordCountW = $clog2(MaxSliceWidth / 4) + 1,
+    localparam int unsigned WindowPix = 12,  // three words
+    localparam int unsigned QueueCountW = 3
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          slice_start,
-    input  logic                          early_fetch,
-    input  logic                          group_valid,
-    input  logic        [   LinePosW-1:0] group_pos,
-    input  logic        [   LinePosW-1:0] group_last_pos,
-    input  logic        [ WordCountW-1:0] group_words,
-    input  logic                          group_line_first,
-    input  logic                          group_line_last,
-    input  logic                          group_first_line,
-    output udc_sample_t [AboveWindow-1:0] window,
-    input  logic                          wr_valid,
-    input  logic        [   LinePosW-1:0] wr_pos,
-    input  logic        [            1:0] wr_last,
-    input  logic                          wr_line_first,
-    input  logic                          wr_line_last,
-    input  logic                          wr_first_line,
-    input  udc_sample_t [   GroupPix-1:0] wr_samples
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         slice_start,
+    input  logic                                         early_fetch,
+    input  logic                                         group_valid,
+    input  logic        [ WordCountW-1:0]                group_words,
+    input  logic                                         group_line_first,
+    input  logic                                         group_first_line,
+    input  logic        [AboveWindow-1:0][WindowPix-1:0] window_pick_q1,
+    input  logic        [QueueCountW-1:0]                group_pop_q1,
+    output udc_sample_t [AboveWindow-1:0]                window,
+    input  logic                                         wr_valid,
+    input  logic        [   LinePosW-1:0]                wr_pos,
+    input  logic        [            1:0]                wr_last,
+    input  logic                                         wr_line_first,
+    input  logic                                         wr_line_last,
+    input  logic                                         wr_first_line,
+    input  udc_sample_t [   GroupPix-1:0]                wr_samples
 );
 
   localparam int unsigned WordPix = 4;
@@ -32,80 +33,29 @@ module udc_lbuf_lane
   localparam int unsigned WordAddrW = $clog2(Words);
   localparam int unsigned WordW = WordPix * SampleW;
   localparam int unsigned QueueDepth = 4;
-  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
-  localparam int unsigned WindowWords = 3;
-  localparam int unsigned EntryW = $clog2(WindowWords);
-  localparam int unsigned WindowPix = WindowWords * WordPix;
   localparam int unsigned LineSeqW = 2;
-  localparam int unsigned WindowBack = 2;
 
   typedef udc_sample_t [WordPix-1:0] word_t;
 
   // The queue holds the words of the line above from the lowest word the current group
   // needs, followed by words of the line being coded, fetched for the line after it.
-  word_t [ QueueDepth-1:0]                queue_q;
-  logic  [QueueCountW-1:0]                queue_count_q;
-  logic  [QueueCountW-1:0]                queue_count_d;
-  logic  [QueueCountW-1:0]                queue_pop;
-  logic                                   queue_push;
-  word_t                                  queue_push_data;
-
-  // CONSUMER: WINDOW POSITIONS
-  logic  [  WordAddrW-1:0]                group_low_word_d1;
-  logic  [  WordAddrW-1:0]                group_next_low_d1;
-  logic  [AboveWindow-1:0][   EntryW-1:0] window_entry_d1;
-  logic  [AboveWindow-1:0][WindowPix-1:0] window_pick_d1;
-  logic  [QueueCountW-1:0]                group_pop_d1;
-
-  assign group_low_word_d1 = (group_pos < LinePosW'(WindowBack)) ? '0 :
-      WordAddrW'((group_pos - LinePosW'(WindowBack)) >> SlotW);
-  assign group_next_low_d1 = WordAddrW'((group_pos + LinePosW'(GroupPix - WindowBack)) >> SlotW);
-
-  always_comb begin
-    for (int o = 0; o < AboveWindow; o++) begin
-      logic [LinePosW-1:0] pos;
-      pos = group_pos + LinePosW'(o) - LinePosW'(WindowBack);
-      if (pos[LinePosW-1]) begin
-        pos = '0;
-      end else if (pos > group_last_pos) begin
-        pos = group_last_pos;
-      end
-      window_entry_d1[o] = EntryW'(WordAddrW'(pos >> SlotW) - group_low_word_d1);
-      window_pick_d1[o] = WindowPix'(1) <<
-          (int'(window_entry_d1[o]) * WordPix + int'(pos[SlotW-1:0]));
-    end
-  end
-
-  // Words leave the queue once no later group of the line needs them. A first line has
-  // no line above, so it leaves the queue to the next line.
-  always_comb begin
-    if (group_first_line) begin
-      group_pop_d1 = '0;
-    end else if (group_line_last) begin
-      group_pop_d1 = QueueCountW'(group_words - WordCountW'(group_low_word_d1));
-    end else begin
-      group_pop_d1 = QueueCountW'(group_next_low_d1 - group_low_word_d1);
-    end
-  end
+  word_t       [ QueueDepth-1:0] queue_q;
+  logic        [QueueCountW-1:0] queue_count_q;
+  logic        [QueueCountW-1:0] queue_count_d;
+  logic        [QueueCountW-1:0] queue_pop;
+  logic                          queue_push;
+  word_t                         queue_push_data;
 
   // CONSUMER STAGE 1
-  logic                                         window_valid_q1;
-  logic        [AboveWindow-1:0][WindowPix-1:0] window_pick_q1;
-  logic        [QueueCountW-1:0]                group_pop_q1;
-  udc_sample_t [AboveWindow-1:0]                window_d2;
+  // The line store decodes the window positions once for the lanes that share them.
+  logic                          window_valid_q1;
+  udc_sample_t [AboveWindow-1:0] window_d2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_valid_q1 <= 1'b0;
     end else if (group_valid || window_valid_q1) begin
       window_valid_q1 <= group_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (group_valid) begin
-      window_pick_q1 <= window_pick_d1;
-      group_pop_q1   <= group_pop_d1;
     end
   end
 
@@ -373,8 +323,8 @@ module udc_lbuf_lane
   end
 
   // UNUSED INPUTS
-  // Only the checker reads the first-line flag of a write.
+  // Only the checker reads the first-line flags.
   logic unused_inputs;
-  assign unused_inputs = wr_first_line;
+  assign unused_inputs = ^{wr_first_line, group_first_line};
 
 endmodule
