@@ -6,8 +6,9 @@ derivation engine (``udc_cfg``), the input front end (``udc_ife``), four slice
 cores (``udc_slice_core``), the packetizer (``udc_pkt``) and the status unit
 (``udc_stat``). A slice core wires the line store (``udc_lbuf``), predictor and
 quantizer (``udc_pred``), rate controller (``udc_rc``), entropy coder
-(``udc_ec``), substream multiplexer (``udc_smux``) and rate buffer
-(``udc_rbuf``). Shared types are in ``udc_pkg``.
+(``udc_ec``), substream multiplexer (``udc_smux``), rate buffer
+(``udc_rbuf``) and index colour history (``udc_ich``). Block prediction
+(``udc_pred_bp``) sits inside the predictor. Shared types are in ``udc_pkg``.
 
 ::
 
@@ -17,9 +18,9 @@ quantizer (``udc_pred``), rate controller (``udc_rc``), entropy coder
              |  ^                                                    ^
     s_axis -> udc_ife --groups--> udc_slice_core x4 --bytes--> udc_pkt -> m_axis
 
-    slice core:  ife -> pred (front, loop) -> ec -> smux -> rbuf -> pkt
-                        |   ^  |    ^
-                       lbuf rc-+    +-- rc (stuffing)
+    slice core:  ife -> pred (bp, front, loop) -> ec -> smux -> rbuf -> pkt
+                        |     ^   ^   |     ^
+                       lbuf   rc  ich-+     +-- rc (stuffing)
 
 Configuration sets
 ------------------
@@ -30,6 +31,13 @@ when its start is accepted, and the set index (``set_id``) travels in the tag of
 every group, so a unit always reads ``cfg_sets[tag.set_id]`` for the group in
 hand. ``udc_cfg`` writes a set only while it is free, so a set never changes
 under a frame.
+
+A set is quasi-static, so every unit registers what it derives from a set,
+one copy per set, instead of decoding ``cfg_sets`` in its datapath. A slice
+core reads a new set no earlier than ``CfgSettleCycles`` (4) cycles after it
+shows on ``cfg_sets``, which leaves room for those registers. The front end
+issues the first group of a frame no earlier than 5 cycles after
+``ife_cfg_start``, and its checker asserts the bound.
 
 =========================  =======  =================================================
 Signal                     Dir      Meaning
@@ -59,6 +67,15 @@ short last group after 1 or 2 cycles. The front end issues a group only when
 all its pixels are in the deal buffer. ``rbuf_ife_stop`` from the core holds the
 next group while asserted.
 
+In 4:2:2 and 4:2:0 a group that codes chroma unit ``u`` of component ``c``
+carries chroma samples ``3u`` to ``3u + 2`` of that component in
+``pix[0..2][c]``, padded by repeating the last real chroma sample. A component
+the group does not code is zero, and luma padding applies to component 0 only.
+Chroma sample ``t`` arrives in the even slot of pixel ``2t``, so a group that
+codes a Cb unit also waits for pixel ``6u + 4``, which belongs to the next
+group. When a group needs two new deal-buffer words, the first is read alone a
+cycle earlier, so 4:4:4 reads and timing are unchanged.
+
 The tag (``udc_gtag_t``) is produced by the front end and carried through pred,
 ec, smux and rbuf. It names the frame's set, the frame, slice and line
 boundaries, the line and group numbers and the number of real pixels.
@@ -78,6 +95,16 @@ back every group's reconstruction with ``pred_lbuf_wr_valid``,
 no later than ``L - 8`` cycles after the group was issued. Real pixels only are
 stored.
 
+Each component has its own lane (``udc_lbuf_lane``), a 256 x 52-bit RAM of
+4-sample words, because the macros have no write mask and a group writes only
+the components it codes (``pred_lbuf_wr_comp``). A chroma lane of a subsampled
+format is indexed by chroma position and gives the window ``3u - 2`` to
+``3u + 4`` clamped to ``[0, L/2 - 1]``. A 4:2:0 lane skips the lines that do
+not carry its component, so it holds the nearest earlier line that did. A
+chroma window reaches further ahead than a luma window, so a chroma lane also
+fetches the word still being written and keeps it current as writes arrive,
+which keeps short lines within the write-back deadline.
+
 Predictor and rate controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -93,15 +120,62 @@ ever passes ``cap(n)``.
 Reconstruction loop
 ~~~~~~~~~~~~~~~~~~~
 
-Inside pred a group enters the loop when its QP, the line-above window, the
-history candidate and the BP decision are ready. The loop closes in 3 cycles:
+Inside pred a group enters the loop ``PredEntryLatency`` (4) cycles after it
+arrives, with its QP, line-above window, BP decision and history candidate. The loop closes in 3 cycles:
 prediction of all three pixels, quantization, reconstruction and clamp, the
 P-mode size, the mode choice and the select of the reconstructed pixels. A
 group that starts a line takes nothing from the group in the loop before it.
 
-The history candidate (``ich_pred_cand``, ``udc_ich_cand_t``) and the BP decision
-(``bp_pred_dec``, ``udc_bp_dec_t``) are inputs of pred, valid with the group. A
-core without those units ties ``hit`` and ``use_bp`` low.
+For a subsampled chroma unit the loop takes the last sample of the previous
+unit of the component as its left neighbour. A group that does not code a
+component passes its left neighbour through, so the next unit finds it one or
+two groups back. Two per-component flags from the front end select the
+line-start value (``front_loop_left_first``, needed for the first Cr unit in
+group 1) and ``P = a`` on a line that is a first line for the component
+(``front_loop_left_only``). ``pred_lbuf_wr_comp`` marks the coded units.
+
+Block prediction
+~~~~~~~~~~~~~~~~
+
+``udc_pred_bp`` sees the group stream and the line-above window and gives the
+front end the decision for each group ``BpDecLatency`` (1) cycle after the
+group, from a register. It keeps 36 source pixels of the line in flops. Over the
+three cycles after group ``n - 2`` arrives it compares one pixel per cycle with
+the source history and sums the 30 vector costs with carry-save adders, forms
+the MAP cost from the window, and two cycles later stores the decision in one of
+two slots by group parity. Group ``n`` arrives at least 6 cycles after group
+``n - 2`` and reads its slot. ``use_bp`` is low without ``bp_en``, outside 4:4:4
+and for ``k < 2``. The loop decides the ``10 111`` repeat, because only groups
+coded in BP mode set the line's last vector.
+
+Index colour history
+~~~~~~~~~~~~~~~~~~~~
+
+``udc_ich`` holds the 32 entries in flops and presents ``ich_pred_cand`` in the
+cycle of the group's loop entry. Its inputs are the group stream, the window,
+the QP (``rc_pred_qp``, 3 cycles after the group) and the reconstruction of
+every group at the loop exit (``pred_lbuf_wr_*``, 7 cycles after the group).
+
+=====  ================================================================
+Cycle  Work
+=====  ================================================================
+0-2    one real pixel a cycle against the 32 entries: per entry the
+       smallest QP that accepts it
+2      the window arrives, all 3 pixels against its 7 entries in parallel
+3      QP compare, lowest accepted index, colour select, ``hit`` gated by
+       ``ich_en`` and 4:4:4
+4      candidate at loop entry
+7      reconstruction into the pending queue
+=====  ================================================================
+
+Updates are applied late so that the history register holds exactly
+``H(n - 4)`` while group ``n`` looks up. A reconstruction waits in a queue of
+depth 3 and is applied, in one cycle and in the specification's order, at the
+last lookup of the group three later. A slice's first group sees an empty
+history and clears it, and the queue is flushed when the next slice's first
+reconstruction arrives. This relies on the front end's cadence: group
+``n - 3`` at least 7 cycles and group ``n - 4`` at least 10 cycles before
+group ``n``, which the checker asserts.
 
 Entropy coder
 ~~~~~~~~~~~~~
@@ -109,7 +183,11 @@ Entropy coder
 pred hands every coded group (``udc_cgroup_t``) to ``udc_ec`` at the loop exit
 with ``pred_ec_group_valid``. Two groups can arrive one cycle apart at a line
 change. ec forms the bits of each substream, appends stuffing to substream 0
-and packs each substream into 16-bit words, earliest bit in bit 15. It sends
+and packs each substream into 16-bit words, earliest bit in bit 15.
+Subsampled chroma units are padded to 10 bits. In 4:2:0 substream 1 can take
+up to 98 bits in one group; words beyond four in a cycle wait one cycle, and
+the lengths go with the last word. A substream closes at its own last unit of
+the slice. It sends
 ``ec_smux_count[s]`` (0 to 4) words of substream ``s`` per cycle, then the
 group's lengths (``udc_glen_t``, ``ec_smux_len_valid``) no earlier than the cycle
 of the last word that the group completed. After a slice's last group it pads
@@ -170,8 +248,8 @@ Timing budget
 Stage                                      Cycles
 =========================================  ==============
 input register and colour transform        2
-deal buffer write to group issue           3 plus the group's pixels
-pred front end to loop entry               4
+deal buffer write to group issue           3 plus up to 5 pixels
+pred front end to loop entry               ``PredEntryLatency`` (4)
 loop                                       3
 ec and smux                                up to 8
 drain slot delay                           ``RbufSlotDelay``
@@ -186,9 +264,12 @@ Hierarchy and observation points
 
 ``udc_top`` instantiates ``u_rst_sync``, ``u_cfg``, ``u_ife``, ``u_pkt``,
 ``u_stat`` and the cores as ``g_core[c].u_core``. Each core instantiates
-``u_lbuf``, ``u_pred``, ``u_rc``, ``u_ec``, ``u_smux`` and ``u_rbuf``. The
+``u_lbuf``, ``u_ich``, ``u_pred`` (with ``u_bp``, ``u_front`` and ``u_loop``),
+``u_rc``, ``u_ec``, ``u_smux`` and ``u_rbuf``. The
 testbench observes the reconstruction of every group at
 ``g_core[c].u_core.pred_lbuf_wr_valid``, ``pred_lbuf_wr_tag`` and
-``pred_lbuf_wr_pix`` (all three pixels, including padding), and the coded group
+``pred_lbuf_wr_pix`` (all three pixels, including padding, with
+``pred_lbuf_wr_comp`` marking the components a subsampled group codes), and the
+coded group
 at ``g_core[c].u_core.pred_ec_group_valid`` and ``pred_ec_group``. These names
 are kept stable.
