@@ -61,7 +61,7 @@ module udc_rbuf
 
   // STORAGE
   logic [WindowCountW-1:0] window_count;
-  logic [       FillW-1:0] write_inc;
+  logic [       FillW-1:0] write_rest;
   logic [    BytePtrW-1:0] stored_bytes;
 
   udc_rbuf_store #(
@@ -81,7 +81,7 @@ module udc_rbuf
       .pkt_rbuf_take       (pkt_rbuf_take),
       .rbuf_pkt_data       (rbuf_pkt_data),
       .window_count        (window_count),
-      .write_inc           (write_inc),
+      .write_rest          (write_rest),
       .stored_bytes        (stored_bytes)
   );
 
@@ -90,9 +90,17 @@ module udc_rbuf
   // stream bytes that are written and not yet due, fill included.
   logic        [ DueW-1:0] due_avail_q;
   logic signed [PendW-1:0] pending_q;
+  logic signed [PendW-1:0] pending_base;
+  logic signed [PendW-1:0] pending_next;
   logic                    count_en;
 
-  assign count_en = (due_inc != '0) || (pkt_rbuf_take != '0) || (write_inc != '0);
+  // A slice's last write brings its words and its fill, which together make
+  // up the rest of the slice, so the count adds nothing then. The flag comes
+  // late, so both sums are formed ahead of it.
+  assign pending_base = pending_q - PendW'(due_inc);
+  assign pending_next = smux_rbuf_slice_last ? pending_base + PendW'(write_rest) :
+      pending_base + PendW'({smux_rbuf_count, 1'b0});
+  assign count_en = (due_inc != '0) || (pkt_rbuf_take != '0) || (smux_rbuf_count != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,7 +108,7 @@ module udc_rbuf
       pending_q   <= '0;
     end else if (count_en) begin
       due_avail_q <= due_avail_q + DueW'(due_inc) - DueW'(pkt_rbuf_take);
-      pending_q   <= pending_q + PendW'(write_inc) - PendW'(due_inc);
+      pending_q   <= pending_next;
     end
   end
 
@@ -123,14 +131,13 @@ module udc_rbuf
   // budget. It also trips when the slice records run short. Both raise
   // UNDERFLOW.
   //
-  // A slice of a new set can start while the previous frame's bytes are
-  // still stored, due or not, and its interleave backlog alone may exceed
-  // the new set's budget. The new set's rule does not hold then, so the
-  // input is held instead when the stored bits and what the groups in
-  // flight can still write would pass Rphys. That is a hold, not a link
-  // behind its budget, so it raises no UNDERFLOW. Between slices the write
-  // pointer names a record that does not exist yet, so its set is not used
-  // then.
+  // At a set change the previous frame's bytes, due or not, can still be
+  // stored while a slice of the new set is written, and their interleave
+  // backlog alone may exceed the new set's budget. The input is then held
+  // only when the stored bits and what the groups in flight can still write
+  // would pass Rphys. The link is within its budget, so the hold raises no
+  // UNDERFLOW. Between slices the write pointer names a record that does
+  // not exist yet, so its set is not used then.
   logic signed [ SpaceW-1:0] set_budget     [2];
   logic signed [ SpaceW-1:0] set_budget_q   [2];
   logic signed [ SpaceW-1:0] fetch_budget;

@@ -209,8 +209,11 @@ module udc_rbuf_sched
   endfunction
 
   logic [    RecPtrW-1:0] due_q;
-  logic [  RecIndexW-1:0] head_index;
-  logic [  RecIndexW-1:0] next_index;
+  logic [   RecDepth-1:0] head_sel_q;  // one-hot record index of the oldest slice
+  logic [   RecDepth-1:0] next_sel;
+  logic [ SlotCountW-1:0] head_last_slot;
+  logic [ SlotCountW-1:0] next_last_slot;
+  logic                   next_finished;
   logic                   head_exists;
   logic                   next_exists;
   logic                   head_set;
@@ -225,13 +228,29 @@ module udc_rbuf_sched
   logic [SliceGroupW-1:0] target_q;
   logic [SliceGroupW-1:0] next_target_q;
 
-  assign head_index = due_q[RecIndexW-1:0];
-  assign next_index = head_index + RecIndexW'(1);
+  // The records are picked with a one-hot copy of the index, which keeps the
+  // index bits from driving every record mux through a deep buffer tree.
+  assign next_sel = {head_sel_q[RecDepth-2:0], head_sel_q[RecDepth-1]};
+
+  always_comb begin
+    head_set       = 1'b0;
+    next_set       = 1'b0;
+    head_finished  = 1'b0;
+    next_finished  = 1'b0;
+    head_last_slot = '0;
+    next_last_slot = '0;
+    for (int rec = 0; rec < RecDepth; rec++) begin
+      head_set       = head_set | (head_sel_q[rec] & rec_set_q[rec]);
+      next_set       = next_set | (next_sel[rec] & rec_set_q[rec]);
+      head_finished  = head_finished | (head_sel_q[rec] & rec_finished_q[rec]);
+      next_finished  = next_finished | (next_sel[rec] & rec_finished_q[rec]);
+      head_last_slot = head_last_slot | (rec_last_slot_q[rec] & {SlotCountW{head_sel_q[rec]}});
+      next_last_slot = next_last_slot | (rec_last_slot_q[rec] & {SlotCountW{next_sel[rec]}});
+    end
+  end
+
   assign head_exists = due_q != tail_q;
   assign next_exists = head_exists && ((due_q + RecPtrW'(1)) != tail_q);
-  assign head_set = rec_set_q[head_index];
-  assign next_set = rec_set_q[next_index];
-  assign head_finished = rec_finished_q[head_index];
   assign head_groups = set_q[head_set].slice_groups;
   assign head_drain_delay = set_q[head_set].drain_delay;
   assign head_line_groups = set_q[head_set].groups;
@@ -239,15 +258,11 @@ module udc_rbuf_sched
   assign owing = head_exists && head_finished;
 
   assign target = !head_exists ? '0 : due_target(
-      head_finished,
-      slot_count_q - rec_last_slot_q[head_index],
-      head_groups,
-      head_drain_delay,
-      tail_groups_q
+      head_finished, slot_count_q - head_last_slot, head_groups, head_drain_delay, tail_groups_q
   );
   assign next_target = !next_exists ? '0 : due_target(
-      rec_finished_q[next_index],
-      slot_count_q - rec_last_slot_q[next_index],
+      next_finished,
+      slot_count_q - next_last_slot,
       set_q[next_set].slice_groups,
       set_q[next_set].drain_delay,
       tail_groups_q
@@ -384,6 +399,7 @@ module udc_rbuf_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       due_q          <= '0;
+      head_sel_q     <= RecDepth'(1);
       seq_sel_q      <= 1'b0;
       active_ready_q <= 1'b0;
       spare_ready_q  <= 1'b0;
@@ -399,6 +415,7 @@ module udc_rbuf_sched
       due_inc_q <= due_inc_next;
       if (head_pop) begin
         due_q <= due_q + RecPtrW'(1);
+        head_sel_q <= next_sel;
         seq_sel_q <= !seq_sel_q;
         active_ready_q <= spare_ready_q || spare_restart;
         spare_ready_q <= 1'b0;

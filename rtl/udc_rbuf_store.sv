@@ -22,7 +22,7 @@ module udc_rbuf_store
     input  logic          [             3:0]               pkt_rbuf_take,
     output logic          [    OutDataW-1:0]               rbuf_pkt_data,
     output logic          [WindowCountW-1:0]               window_count,
-    output logic          [       FillW-1:0]               write_inc,
+    output logic          [       FillW-1:0]               write_rest,
     output logic          [    BytePtrW-1:0]               stored_bytes
 );
 
@@ -144,10 +144,7 @@ module udc_rbuf_store
   assign slice_fill = slice_bytes - FillW'({slice_words_total, 1'b0});
   assign write_end = {wr_word_q + WordPtrW'(smux_rbuf_count), 1'b0};
   assign slice_rest = slice_bytes - FillW'({slice_words_q, 1'b0});
-
-  // A slice's last write brings its words and its fill, which together make up
-  // the rest of the slice, so the count adds nothing then.
-  assign write_inc = smux_rbuf_slice_last ? slice_rest : FillW'({smux_rbuf_count, 1'b0});
+  assign write_rest = slice_rest;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,23 +193,31 @@ module udc_rbuf_store
   // Each fetch makes up to 8 stream bytes from two adjacent rows: the rest of
   // a slice's words, its zero fill and the first words of the next slice.
   logic [     RecPtrW-1:0]      fetch_rec_q;
+  logic [    RecDepth-1:0]      fetch_sel_q;  // one-hot record index of the fetch
+  logic [    RecDepth-1:0]      next_sel;
+  logic                         cur_done;
+  logic                         next_done;
+  logic [    BytePtrW-1:0]      cur_end;
+  logic [    BytePtrW-1:0]      next_end;
+  logic [       FillW-1:0]      cur_fill;
   logic [    BytePtrW-1:0]      fetch_pos_q;
   logic                         fetch_fill_q;
   logic [       FillW-1:0]      fill_left_q;
-  logic [    BytePtrW-1:0]      present;
+  logic [    BytePtrW-1:0]      stored_q;  // written bytes not yet fetched
+  logic [    BytePtrW-1:0]      cur_end_left;
+  logic [    BytePtrW-1:0]      next_end_left;
   logic [   RecIndexW-1:0]      cur_index;
-  logic [   RecIndexW-1:0]      next_index;
   logic                         cur_exists;
   logic                         next_exists;
   logic [    BytePtrW-1:0]      cur_left;
-  logic [    BytePtrW-1:0]      next_pos;
-  logic [    BytePtrW-1:0]      next_left;
+  logic [    BytePtrW-1:0]      next_reach;  // next slice's words from the fetch position
+  logic [        SegW-1:0]      row_left;  // room after the fill, counted from the row start
+  logic [        SegW-1:0]      span;  // word bytes of this fetch, both slices
   logic [       FillW-1:0]      fill_rem;
   logic [        SegW-1:0]      seg_words;
   logic [        SegW-1:0]      seg_fill;
   logic [        SegW-1:0]      seg_next;
   logic [        SegW-1:0]      room_after_words;
-  logic [        SegW-1:0]      room_after_fill;
   logic [        SegW-1:0]      fetch_total;
   logic                         reach_end;
   logic                         slice_done;
@@ -234,42 +239,137 @@ module udc_rbuf_store
   logic [   PairBytes-1:0][7:0] pair;
   logic [    RowBytes-1:0][7:0] fetch_vec;
 
-  assign present     = {wr_word_q, 1'b0};
-  assign cur_index   = fetch_rec_q[RecIndexW-1:0];
-  assign next_index  = cur_index + RecIndexW'(1);
-  assign cur_exists  = fetch_rec_q != rec_tail;
+  assign cur_index = fetch_rec_q[RecIndexW-1:0];
+  assign cur_exists = fetch_rec_q != rec_tail;
   assign next_exists = (fetch_rec_q + RecPtrW'(1)) != rec_tail;
+
+  // The distances from the fetch position are formed from flops only, so
+  // the segment sizes start early in the cycle.
+  assign cur_end_left = cur_end - fetch_pos_q;
+  assign next_end_left = next_end - fetch_pos_q;
+
+  // RECORD REGISTERS
+  // The fields of the current and the next record are kept in flops, so the
+  // segment sizes do not start behind the record muxes. Each cycle they take
+  // the records the fetch will name next, after this cycle's record write.
+  // The record after those two is picked with a one-hot copy of the index.
+  logic [ RecDepth-1:0] third_sel;
+  logic                 third_done;
+  logic [ BytePtrW-1:0] third_end;
+  logic [    FillW-1:0] third_fill;
+  logic                 rec_write_en;
+  logic [RecIndexW-1:0] rec_write_index;
+  logic                 cur_done_q;
+  logic [ BytePtrW-1:0] cur_end_q;
+  logic [    FillW-1:0] cur_fill_q;
+  logic                 next_done_q;
+  logic [ BytePtrW-1:0] next_end_q;
+  logic [    FillW-1:0] next_fill_q;
+  logic                 advance;
+  logic                 records_en;
+
+  assign next_sel = {fetch_sel_q[RecDepth-2:0], fetch_sel_q[RecDepth-1]};
+  assign third_sel = {fetch_sel_q[RecDepth-3:0], fetch_sel_q[RecDepth-1:RecDepth-2]};
+  assign rec_write_en = write_any && smux_rbuf_slice_last;
+  assign rec_write_index = write_rec_q[RecIndexW-1:0];
+  assign advance = fetch_go && slice_done;
+  assign records_en = advance || rec_write_en;
+
+  always_comb begin
+    third_done = 1'b0;
+    third_end  = '0;
+    third_fill = '0;
+    for (int rec = 0; rec < RecDepth; rec++) begin
+      third_done = third_done | (third_sel[rec] & rec_done_q[rec]);
+      third_end  = third_end | (rec_end_q[rec] & {BytePtrW{third_sel[rec]}});
+      third_fill = third_fill | (rec_fill_q[rec] & {FillW{third_sel[rec]}});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_done_q  <= 1'b0;
+      cur_end_q   <= '0;
+      cur_fill_q  <= '0;
+      next_done_q <= 1'b0;
+      next_end_q  <= '0;
+      next_fill_q <= '0;
+    end else if (records_en) begin
+      if (advance) begin
+        if (rec_write_en && (rec_write_index == cur_index + RecIndexW'(1))) begin
+          cur_done_q <= 1'b1;
+          cur_end_q  <= write_end;
+          cur_fill_q <= slice_fill;
+        end else begin
+          cur_done_q <= next_done_q;
+          cur_end_q  <= next_end_q;
+          cur_fill_q <= next_fill_q;
+        end
+        if (rec_write_en && (rec_write_index == cur_index + RecIndexW'(2))) begin
+          next_done_q <= 1'b1;
+          next_end_q  <= write_end;
+          next_fill_q <= slice_fill;
+        end else begin
+          next_done_q <= third_done;
+          next_end_q  <= third_end;
+          next_fill_q <= third_fill;
+        end
+      end else begin
+        if (rec_write_en && (rec_write_index == cur_index)) begin
+          cur_done_q <= 1'b1;
+          cur_end_q  <= write_end;
+          cur_fill_q <= slice_fill;
+        end
+        if (rec_write_en && (rec_write_index == cur_index + RecIndexW'(1))) begin
+          next_done_q <= 1'b1;
+          next_end_q  <= write_end;
+          next_fill_q <= slice_fill;
+        end
+      end
+    end
+  end
+
+  assign cur_done  = cur_done_q;
+  assign next_done = next_done_q;
+  assign cur_end   = cur_end_q;
+  assign next_end  = next_end_q;
+  assign cur_fill  = cur_fill_q;
 
   always_comb begin
     if (fetch_fill_q) begin
       cur_left = '0;
-    end else if (rec_done_q[cur_index]) begin
-      cur_left = rec_end_q[cur_index] - fetch_pos_q;
+    end else if (cur_done) begin
+      cur_left = cur_end_left;
     end else begin
-      cur_left = present - fetch_pos_q;
+      cur_left = stored_q;
     end
   end
 
   assign seg_words = (cur_left > BytePtrW'(RowBytes)) ? SegW'(RowBytes) : SegW'(cur_left);
-  assign reach_end = fetch_fill_q || (rec_done_q[cur_index] && (cur_left <= BytePtrW'(RowBytes)));
-  assign fill_rem = fetch_fill_q ? fill_left_q : rec_fill_q[cur_index];
+  assign reach_end = fetch_fill_q || (cur_done && (cur_left <= BytePtrW'(RowBytes)));
+  assign fill_rem = fetch_fill_q ? fill_left_q : cur_fill;
   assign room_after_words = SegW'(RowBytes) - seg_words;
   assign seg_fill = !reach_end ? '0 :
       (fill_rem > FillW'(room_after_words)) ? room_after_words : SegW'(fill_rem);
   assign slice_done = reach_end && (fill_rem <= FillW'(room_after_words));
-  assign room_after_fill = room_after_words - seg_fill;
-  assign next_pos = fetch_pos_q + BytePtrW'(seg_words);
+
+  // The next slice's words fill the row up to its end, so the word bytes of
+  // a fetch are compared with the room left by the fill alone, and seg_next
+  // comes out as a difference of small numbers.
+  assign next_reach = next_done ? next_end_left : stored_q;
+  assign row_left = SegW'(RowBytes) - seg_fill;
 
   always_comb begin
-    if (rec_done_q[next_index]) begin
-      next_left = rec_end_q[next_index] - next_pos;
+    if (!slice_done || !next_exists) begin
+      span = seg_words;
+    end else if (next_reach > BytePtrW'(row_left)) begin
+      span = row_left;
     end else begin
-      next_left = present - next_pos;
+      span = SegW'(next_reach);
     end
   end
 
-  assign seg_next = (!slice_done || !next_exists) ? '0 :
-      (next_left > BytePtrW'(room_after_fill)) ? room_after_fill : SegW'(next_left);
+  assign seg_next = span - seg_words;
   assign fetch_total = seg_words + seg_fill + seg_next;
 
   assign credit = window_count + WindowCountW'(f1_total) + WindowCountW'(f2_count_q);
@@ -286,18 +386,37 @@ module udc_rbuf_store
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_rec_q  <= '0;
+      fetch_sel_q  <= RecDepth'(1);
       fetch_pos_q  <= '0;
       fetch_fill_q <= 1'b0;
       fill_left_q  <= '0;
     end else if (fetch_go) begin
-      fetch_pos_q <= next_pos + BytePtrW'(seg_next);
+      fetch_pos_q <= fetch_pos_q + BytePtrW'(span);
       if (slice_done) begin
         fetch_rec_q  <= fetch_rec_q + RecPtrW'(1);
+        fetch_sel_q  <= next_sel;
         fetch_fill_q <= 1'b0;
       end else if (reach_end) begin
         fetch_fill_q <= 1'b1;
         fill_left_q  <= fill_rem - FillW'(seg_fill);
       end
+    end
+  end
+
+  // stored byte count
+  logic [BytePtrW-1:0] stored_add;
+  logic [BytePtrW-1:0] stored_sub;
+  logic                stored_en;
+
+  assign stored_add = write_any ? BytePtrW'({smux_rbuf_count, 1'b0}) : '0;
+  assign stored_sub = fetch_go ? BytePtrW'(span) : '0;
+  assign stored_en  = write_any || fetch_go;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_q <= '0;
+    end else if (stored_en) begin
+      stored_q <= stored_q + stored_add - stored_sub;
     end
   end
 
@@ -315,7 +434,7 @@ module udc_rbuf_store
   end
 
   assign rec_fetch    = fetch_rec_q;
-  assign stored_bytes = present - fetch_pos_q;
+  assign stored_bytes = stored_q;
 
   // FETCH DATA
   // The fetched rows arrive in the next cycle and the bytes are lined up one
