@@ -21,9 +21,9 @@ struct Scenario {
   std::array<bool, kCfgSets> force_bp;  // BP_EN set in a subsampled set, which must still never use BP
   std::vector<int> frames;               // set of each frame
   Lines lines;
-  int gap_percent;      // groups with extra idle cycles before them
-  int short_percent;    // line changes at the shortest legal distance
-  bool every_vector;    // the run must choose every vector from 3 to 32
+  int gap_percent;                       // groups with extra idle cycles before them
+  int short_percent;                     // line changes at the shortest legal distance
+  bool every_vector;                     // the run must choose every vector from 3 to 32
 };
 
 udc::Config bp_config(int slice_width, int bpc, bool ycbcr, int slice_height, int rows, bool bp_en = true) {
@@ -144,7 +144,7 @@ udc::Pixel BpTest::random_colour(const udc::Format& fmt) {
   return p;
 }
 
-// Source line in coded space, padded to whole groups by its last real pixel
+// Source line in coded space
 std::vector<udc::Pixel> BpTest::make_line(const udc::Format& fmt, int length, const udc::Picture& pic, int y) {
   std::vector<udc::Pixel> line(length);
   Lines kind = sc_.lines;
@@ -314,7 +314,7 @@ void BpTest::check_dec(uint64_t cycle, long index) {
     verdict_.mismatch(cycle, index, "bp_front_dec_valid" + where, 0, 1);
     return;
   }
-  // use_bp, repeat_vector, vector_code from the top; repeat_vector is the loop's
+  // The loop decides repeat_vector, so only use_bp and vector_code are checked.
   const int dec = top_->bp_front_dec;
   const int use = (dec >> (udc::kBpVectorBits + 1)) & 1;
   const int code = dec & ((1 << udc::kBpVectorBits) - 1);

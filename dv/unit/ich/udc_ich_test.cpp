@@ -24,10 +24,10 @@ struct Scenario {
   std::array<bool, kCfgSets> force_ich;  // ICH_EN set in a subsampled set, which must still never hit
   std::vector<int> frames;               // set of each frame
   Qps qps;
-  int palette;        // colours that the reconstruction is drawn from
-  int gap_percent;    // groups with extra idle cycles before them
-  int short_percent;  // line changes at the shortest legal distance
-  unsigned ranges;    // index ranges the run must hit
+  int palette;                           // colours that the reconstruction is drawn from
+  int gap_percent;                       // groups with extra idle cycles before them
+  int short_percent;                     // line changes at the shortest legal distance
+  unsigned ranges;                       // index ranges the run must hit
 };
 
 udc::Config ich_config(int slice_width, int bpc, bool ycbcr, int slice_height, int rows, bool ich_en = true) {
