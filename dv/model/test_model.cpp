@@ -565,7 +565,7 @@ void test_round_trips() {
     cfg.ich_en = variant != 2;
     cfg.bp_en = variant != 2;
     if (variant == 1) {
-      // BP_EN with 4:2:2 is code 6, so the reading only matters to an older set
+      // BP_EN with 4:2:2 is code 6, so this reading no longer changes any valid set
       cfg.chroma = udc::kChroma422;
       cfg.ycbcr = true;
       cfg.ich_en = false;
