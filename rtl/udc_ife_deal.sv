@@ -25,11 +25,20 @@ module udc_ife_deal
   localparam int unsigned FrameSlotW = $clog2(FrameSlots + 1);
   localparam int unsigned RemainW = SliceWidthW;
   localparam int unsigned LineWordW = PosW - SlotW + 1;  // words of a line read so far
-  localparam int unsigned ChromaPosW = PosW - 1;
-  localparam int unsigned UnitW = GroupW - 1;
+  localparam int unsigned ChromaPosW = PosW;  // holds 3u + 2 past the line end
   localparam logic [1:0] FullLastPix = 2'(GroupPix - 1);
 
   typedef udc_pixel_t [BeatPix-1:0] word_t;
+
+  typedef struct packed {
+    logic [SliceWidthW-1:0] width;
+    logic [ChromaPosW-1:0]  chroma_last;
+    logic                   subsampled;
+    logic                   shared;           // 4:2:0
+    logic [LineW-1:0]       slice_line_last;
+    logic [PicHeightW-1:0]  pic_line_last;
+    logic                   odd_height;
+  } geometry_t;
 
   // FRAME QUEUE
   logic        [FrameSlots-1:0]                         frame_set_q;
@@ -47,9 +56,8 @@ module udc_ife_deal
   word_t                                                ram_word;
 
   // READ STAGE
-  // verilator lint_off UNUSEDSIGNAL
-  udc_cfg_t                                             cfg;
-  // verilator lint_on UNUSEDSIGNAL
+  geometry_t   [           1:0]                         geometry_q;
+  geometry_t                                            geometry;
   logic        [      PosW-1:0]                         pos_q;
   logic        [    GroupW-1:0]                         group_q;
   logic        [     LineW-1:0]                         line_q;
@@ -74,7 +82,7 @@ module udc_ife_deal
   logic                                                 read_fetch;
   logic                                                 read_subsampled;
   logic        [   NumComp-1:1]                         read_codes;
-  logic        [     UnitW-1:0]                         read_unit;
+  logic        [ChromaPosW-1:0]                         read_unit_pos;
   logic        [ChromaPosW-1:0]                         read_chroma_last;
   logic        [  GroupPix-1:0]                         read_from_new;
   logic        [  GroupPix-1:0][  SlotW-1:0]            read_slot;
@@ -91,9 +99,9 @@ module udc_ife_deal
   logic        [  GroupPix-1:0][NumComp-1:1][SlotW-1:0] join_chroma_slot_q;
   logic        [   NumComp-1:1]                         join_codes_q;
   word_t                                                held_word_q;
-  word_t                                                older_word_q;
+  udc_sample_t [           1:0][NumComp-1:1]            older_chroma_q;  // even slots
+  udc_sample_t                                          older_luma_q;  // last slot
   word_t                                                join_newest;
-  word_t                                                join_second;
   udc_sgroup_t                                          join_group;
 
   // GROUP QUEUE AND ISSUE
@@ -161,9 +169,36 @@ module udc_ife_deal
     end
   end
 
+  // FRAME GEOMETRY
+  // The values the read stage needs are registered per set when its frame is bound, which
+  // takes the set's input delay out of the group-forming path. The first group is read two
+  // cycles after the binding at the earliest.
+  for (genvar set = 0; set < 2; set++) begin : gen_geometry
+    // verilator lint_off UNUSEDSIGNAL
+    udc_cfg_t set_cfg;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign set_cfg = cfg_sets[set];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        geometry_q[set] <= '0;
+      end else if (ife_deal_frame_valid && (ife_deal_frame_set == 1'(set))) begin
+        geometry_q[set].width           <= set_cfg.slice_width;
+        geometry_q[set].chroma_last     <= ChromaPosW'(set_cfg.slice_width >> 1) - 1'b1;
+        geometry_q[set].subsampled      <= (set_cfg.chroma != Chroma444);
+        geometry_q[set].shared          <= (set_cfg.chroma == Chroma420);
+        geometry_q[set].slice_line_last <= LineW'(set_cfg.slice_height - 1'b1);
+        geometry_q[set].pic_line_last   <= set_cfg.pic_height - 1'b1;
+        geometry_q[set].odd_height      <= set_cfg.pic_height[0];
+      end
+    end
+  end
+
+  assign geometry = geometry_q[frame_set];
+
   // READ STAGE
-  assign cfg = cfg_sets[frame_set];
-  assign read_remain = cfg.slice_width - RemainW'(pos_q);
+  assign read_remain = geometry.width - RemainW'(pos_q);
   assign read_line_last = (read_remain <= RemainW'(GroupPix));
   assign read_last_pix = read_line_last ? 2'(read_remain - 1'b1) : FullLastPix;
 
@@ -171,9 +206,9 @@ module udc_ife_deal
   // In 4:2:2 and 4:2:0 chroma sample t of a line sits in the even slot 2t of the beats. Cb
   // unit u is coded in group 2u and Cr unit u in group min(2u + 1, G - 1), so group k codes
   // unit k >> 1 of either, and its samples are 3u to 3u + 2, the last real one repeated.
-  assign read_subsampled = (cfg.chroma != Chroma444);
-  assign read_unit = UnitW'(group_q >> 1);
-  assign read_chroma_last = ChromaPosW'(cfg.slice_width >> 1) - 1'b1;
+  assign read_subsampled = geometry.subsampled;
+  assign read_unit_pos = ChromaPosW'(pos_q >> 1) - ChromaPosW'(group_q[0]);  // 3u
+  assign read_chroma_last = geometry.chroma_last;
   assign read_codes[1] = !read_subsampled || (read_chroma_lines[0] && !group_q[0]);
   assign read_codes[2] = !read_subsampled ||
       (read_chroma_lines[1] && (group_q[0] || read_line_last));
@@ -184,7 +219,7 @@ module udc_ife_deal
   // pixels. When both are still to be read, the first is read alone in a cycle before.
   always_comb begin
     logic [ChromaPosW-1:0] chroma_top;
-    chroma_top = ChromaPosW'(read_unit) * ChromaPosW'(GroupPix) + ChromaPosW'(GroupPix - 1);
+    chroma_top = read_unit_pos + ChromaPosW'(GroupPix - 1);
     if (chroma_top > read_chroma_last) begin
       chroma_top = read_chroma_last;
     end
@@ -210,16 +245,16 @@ module udc_ife_deal
     end
   end
 
-  assign read_slice_last = read_line_last && (line_q == LineW'(cfg.slice_height - 1'b1));
-  assign read_frame_last = read_line_last && (pic_line_q == cfg.pic_height - 1'b1);
+  assign read_slice_last = read_line_last && (line_q == geometry.slice_line_last);
+  assign read_frame_last = read_line_last && (pic_line_q == geometry.pic_line_last);
   assign frame_pop = read_go && read_frame_last;
 
   // In 4:2:0 even picture lines carry Cb and odd lines Cr, and the last
   // line of an odd-height picture carries both.
   always_comb begin
-    if (cfg.chroma != Chroma420) begin
+    if (!geometry.shared) begin
       read_chroma_lines = 2'b11;
-    end else if (read_frame_last && cfg.pic_height[0]) begin
+    end else if ((pic_line_q == geometry.pic_line_last) && geometry.odd_height) begin
       read_chroma_lines = 2'b11;
     end else begin
       read_chroma_lines = pic_line_q[0] ? 2'b10 : 2'b01;
@@ -258,7 +293,7 @@ module udc_ife_deal
     for (int unsigned pix = 0; pix < GroupPix; pix++) begin
       logic [ChromaPosW-1:0] sample;
 
-      sample = ChromaPosW'(read_unit) * ChromaPosW'(GroupPix) + ChromaPosW'(pix);
+      sample = read_unit_pos + ChromaPosW'(pix);
       if (sample > read_chroma_last) begin
         sample = read_chroma_last;
       end
@@ -317,17 +352,25 @@ module udc_ife_deal
 
   // A component a subsampled group does not code is zero.
   assign join_newest = join_word_q ? ram_word : held_word_q;
-  assign join_second = join_word_q ? held_word_q : older_word_q;
 
   always_comb begin
     join_group.tag = join_tag_q;
     for (int unsigned pix = 0; pix < GroupPix; pix++) begin
-      join_group.pix[pix][0] = join_from_new_q[pix] ? join_newest[join_slot_q[pix]][0] :
-          join_second[join_slot_q[pix]][0];
+      if (join_from_new_q[pix]) begin
+        join_group.pix[pix][0] = join_newest[join_slot_q[pix]][0];
+      end else if (join_word_q) begin
+        join_group.pix[pix][0] = held_word_q[join_slot_q[pix]][0];
+      end else begin
+        join_group.pix[pix][0] = older_luma_q;
+      end
       for (int unsigned comp = 1; comp < NumComp; comp++) begin
-        join_group.pix[pix][comp] = join_chroma_new_q[pix][comp] ?
-            join_newest[join_chroma_slot_q[pix][comp]][comp] :
-            join_second[join_chroma_slot_q[pix][comp]][comp];
+        if (join_chroma_new_q[pix][comp]) begin
+          join_group.pix[pix][comp] = join_newest[join_chroma_slot_q[pix][comp]][comp];
+        end else if (join_word_q) begin
+          join_group.pix[pix][comp] = held_word_q[join_chroma_slot_q[pix][comp]][comp];
+        end else begin
+          join_group.pix[pix][comp] = older_chroma_q[join_chroma_slot_q[pix][comp][1]][comp];
+        end
         if (!join_codes_q[comp]) begin
           join_group.pix[pix][comp] = '0;
         end
@@ -336,11 +379,17 @@ module udc_ife_deal
   end
 
   // The RAM output is copied, because a later read replaces it while the
-  // next group may still take pixels from this word.
+  // next group may still take pixels from this word. After a Cb unit has
+  // read a word ahead, the next group reaches back one word further, for
+  // the chroma slots and the last pixel of that word.
   always_ff @(posedge clk) begin
     if (join_word_q) begin
       held_word_q  <= ram_word;
-      older_word_q <= held_word_q;
+      older_luma_q <= held_word_q[BeatPix-1][0];
+      for (int unsigned comp = 1; comp < NumComp; comp++) begin
+        older_chroma_q[0][comp] <= held_word_q[0][comp];
+        older_chroma_q[1][comp] <= held_word_q[2][comp];
+      end
     end
   end
 
