@@ -79,7 +79,8 @@ if [[ ${#only[@]} -gt 0 ]]; then
 fi
 
 # Heavy cases start first so that the parallel runs end together.
-order=(corpus_8bpp timeline_sweep zero_stall_4096 latency_l1024 frames_smaller_d latency_columns_l256
+order=(corpus_8bpp corpus_depths timeline_sweep latency_sweep_content zero_stall_4096 latency_l1024 latency_tools
+  corpus_subsampled frames_smaller_d latency_columns_l256
   zero_stall_noise_6bpp latency_line_gap noise_6bpp_permissive latency_noise_start backpressure_long
   backpressure_line_end)
 ordered=()
@@ -214,8 +215,13 @@ if [[ ${#ordered[@]} -gt 0 ]]; then
     line="$size $pix_fmt $graph"
     width=${size%x*}
     height=${size#*x}
+    case $pix_fmt in
+      yuv422p16le) bytes=$((width * height * 4)) ;;
+      yuv420p16le) bytes=$((width * height * 2 + 4 * (width / 2) * ((height + 1) / 2))) ;;
+      *) bytes=$((width * height * 6)) ;;
+    esac
     if [[ -f $out && -f $out.line && "$(cat "$out.line")" == "$line" ]] &&
-      [[ $(stat -c %s "$out") -eq $((width * height * 6)) ]]; then
+      [[ $(stat -c %s "$out") -eq $bytes ]]; then
       continue
     fi
     rm -f "$out" "$out.line"
@@ -226,7 +232,7 @@ if [[ ${#ordered[@]} -gt 0 ]]; then
       rm -f "$out"
       continue
     fi
-    if [[ $(stat -c %s "$out") -ne $((width * height * 6)) ]]; then
+    if [[ $(stat -c %s "$out") -ne $bytes ]]; then
       echo "test: frame $name has the wrong size"
       frame_errors=$((frame_errors + 1))
       rm -f "$out"

@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/udc_ram_pkg.sv
 rtl/udc_pkg.sv
 rtl/udc_rst_sync.sv
 rtl/udc_ram_sp.sv
@@ -10,10 +11,13 @@ rtl/udc_cfg.sv
 rtl/udc_ife_csc.sv
 rtl/udc_ife_deal.sv
 rtl/udc_ife.sv
+rtl/udc_lbuf_lane.sv
 rtl/udc_lbuf.sv
+rtl/udc_pred_bp.sv
 rtl/udc_pred_front.sv
 rtl/udc_pred_loop.sv
 rtl/udc_pred.sv
+rtl/udc_ich.sv
 rtl/udc_rc.sv
 rtl/udc_ec_packer.sv
 rtl/udc_ec.sv
