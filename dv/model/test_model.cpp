@@ -152,14 +152,14 @@ void test_derived() {
     const bool ok = st == udc::Status::Ok && d.G == 342 && d.chunk_size == 1024 && d.B == 8192 && d.rq == 23 &&
                     d.rr == 326 && d.Ns == 5472 && d.SB == 131072 && d.qp_max == 18 && d.max_se == 43 &&
                     d.X == 174 && d.M == 15 && d.Xs == 8 && d.s_min == 17 && d.dlim == 776 && d.Dmax == 2176 &&
-                    d.Drb == 440 && d.K == 424 && d.BS == 9752 && d.D == 2176 && d.Bint == 6144 &&
-                    d.lag == 15610 && d.T[0] == 609 && d.T[14] == 9142;
+                    d.Drb == 436 && d.J == 4 && d.K == 420 && d.BS == 9660 && d.D == 2176 && d.Bint == 6144 &&
+                    d.lag == 15610 && d.T[0] == 603 && d.T[14] == 9056;
     report("derive_L1024_m4_bpc10_bpp8", ok, udc::derived_text(cfg, d));
     const udc::DerivedRegs regs = udc::derived_registers(d);
     report("derive_registers", regs.chunk == (1024u | (342u << 16)) && regs.rate == (23u | (326u << 16)) &&
-                                   regs.delay == (440u | (424u << 16)) &&
+                                   regs.delay == (436u | (4u << 10) | (420u << 16)) &&
                                    regs.mux == (15u | (43u << 8) | (174u << 16)) && regs.latency == 2176 &&
-                                   regs.buffer == 9752 && regs.lag == 15610 && regs.deal == 776 &&
+                                   regs.buffer == 9660 && regs.lag == 15610 && regs.deal == 776 &&
                                    regs.slice == 131072);
   }
   {
@@ -167,8 +167,8 @@ void test_derived() {
     udc::Derived d;
     const udc::Status st = udc::derive(cfg, d);
     const bool ok = st == udc::Status::Ok && d.G == 6 && d.chunk_size == 16 && d.rq == 21 && d.rr == 2 &&
-                    d.max_se == 35 && d.X == 150 && d.M == 13 && d.Xs == 8 && d.Drb == 24 && d.K == 10 &&
-                    d.BS == 210 && d.D == 160 && d.lag == 31828;
+                    d.max_se == 35 && d.X == 150 && d.M == 13 && d.Xs == 8 && d.Drb == 22 && d.J == 2 && d.K == 8 &&
+                    d.BS == 168 && d.D == 160 && d.lag == 31828;
     report("derive_L16_m1_bpc8_bpp8", ok, udc::derived_text(cfg, d));
     cfg.bp_en = true;
     report("derive_L16_bp_latency", udc::derive(cfg, d, udc::ImplSupports::all()) == udc::Status::Latency);
@@ -430,7 +430,7 @@ void test_framing() {
                          h[6] == 8 && h[7] == 2 && h[8] == 144 && h[9] == 0 && h[10] == 16 && h[12] == 72 &&
                          h[14] == 8 && h[15] == 136 && h[16] == 77 && h[17] == 0 && h[18] == enc.drv.Drb &&
                          h[20] == enc.drv.K && h[22] == enc.drv.M && h[23] == 2 && h[24] == 0xfd && h[25] == 2 &&
-                         h[28] == 0 && h[43] == 18 && h[44] == 16 && h[58] == 240 && h[59] == 0 && h[63] == 0;
+                         h[26] == enc.drv.J && h[27] == 0 && h[28] == 0 && h[43] == 16 && h[44] == 16 && h[58] == 240 && h[59] == 0 && h[63] == 0;
   report("header_bytes", header_ok);
 
   // packet of picture line 9: chunk 1 of slice row 1, column 0 then column 1

@@ -28,6 +28,7 @@ constexpr int kBpReservedCode = 30;      // codes 30 and 31
 constexpr int kQpTableEntries = 16;
 constexpr int kNumThresholds = 15;
 constexpr int kQpLag = 3;
+constexpr int kCreditMax = 4;  // slice-start rate credit, groups
 constexpr int kHeaderBytes = 64;
 constexpr int kBeatBytes = 8;
 constexpr int kPipeCycles = 56;          // Cpipe
@@ -88,9 +89,9 @@ struct Config {
   int bpp16 = 128;
   int gap = 0;
   int flat_qp = 2;
-  int first_line_offset = 0;  // signed
+  int first_line_offset = 4;  // signed
   int flat_threshold = 2;
-  std::array<int, kQpTableEntries> qp_table = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 14, 16, 18};
+  std::array<int, kQpTableEntries> qp_table = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 10, 12, 13, 14, 16};
   std::array<int, kNumThresholds> thresh_frac = {16,  32,  48,  64,  80,  96,  112, 128,
                                                  144, 160, 176, 192, 208, 224, 240};
 };
@@ -137,6 +138,7 @@ struct Derived {
   int dlim = 0;
   int Dmax = 0;
   int Drb = 0;
+  int J = 0;  // slice-start rate credit in groups
   int K = 0;
   int BS = 0;
   std::array<int, kNumThresholds> T{};
@@ -154,7 +156,7 @@ Status derive(const Config& cfg, Derived& drv, const ImplSupports& impl = ImplSu
               const Readings& read = Readings{});
 
 // Derivation with a given Drb (decoder side, gap unknown); codes 1 to 10.
-Status derive_with_drb(const Config& cfg, int drb, Derived& drv, const Readings& read = Readings{});
+Status derive_with_drb(const Config& cfg, int drb, int credit, Derived& drv, const Readings& read = Readings{});
 
 // Read values of the derived registers and the STATUS code field
 struct DerivedRegs {
@@ -486,6 +488,7 @@ struct HeaderFields {
   Config cfg;
   int chunk_size = 0;
   int Drb = 0;
+  int J = 0;
   int K = 0;
   int M = 0;
 };

@@ -98,7 +98,7 @@ void derive_delays(const Config& cfg, Derived& drv, int drb) {
   drv.BS = drv.K * drv.rq;
   for (int i = 0; i < kNumThresholds; ++i) drv.T[i] = (cfg.thresh_frac[i] * drv.BS) >> kThreshFracShift;
   drv.D = latency_for(drv, drb, cfg.gap);
-  drv.lag = kRbufBits - (drv.group_rate_max * (drb + drv.Xs + 1) + drv.X + drv.Bint + 64);
+  drv.lag = kRbufBits - (drv.group_rate_max * (drb + drv.Xs + drv.J + 1) + drv.X + drv.Bint + 64);
 }
 
 bool forced_size_fails(const Derived& drv) {
@@ -133,7 +133,7 @@ const char* mode_name(Mode mode) {
 }
 
 int latency_for(const Derived& drv, int drb, int gap) {
-  const int span = drb + drv.Xs;
+  const int span = drb + drv.Xs + drv.J;
   return drv.dlim + kPipeCycles + 3 * span + gap * (span / drv.G + 2);
 }
 
@@ -149,6 +149,10 @@ Status derive(const Config& cfg, Derived& drv, const ImplSupports& impl, const R
 
   int drb = -1;
   for (int cand = 0; latency_for(drv, cand, cfg.gap) <= drv.Dmax; ++cand) drb = cand;
+
+  // credit only from the slack above the smallest valid K, so no configuration stops validating
+  drv.J = std::clamp(drb - drv.M - 1 - std::max(1, drv.Xs), 0, kCreditMax);
+  drb -= drv.J;
   derive_delays(cfg, drv, std::max(drb, 0));
   if (drb < 0 || !delays_ok(drv, drb)) return drv.status = Status::Latency;
   if (drv.lag < 0) return drv.status = Status::RateBuffer;
@@ -159,7 +163,7 @@ Status derive(const Config& cfg, Derived& drv, const ImplSupports& impl, const R
   return drv.status;
 }
 
-Status derive_with_drb(const Config& cfg, int drb, Derived& drv, const Readings& read) {
+Status derive_with_drb(const Config& cfg, int drb, int credit, Derived& drv, const Readings& read) {
   drv = Derived{};
   drv.read = read;
   drv.status = check_programmed(cfg);
@@ -168,6 +172,8 @@ Status derive_with_drb(const Config& cfg, int drb, Derived& drv, const Readings&
   derive_basics(cfg, drv);
   if (forced_size_fails(drv)) return drv.status = Status::ForcedSize;
 
+  if (credit < 0 || credit > kCreditMax) return drv.status = Status::Latency;
+  drv.J = credit;
   derive_delays(cfg, drv, drb);
   if (!delays_ok(drv, drb) || latency_for(drv, drb, 0) > drv.Dmax) return drv.status = Status::Latency;
   if (drv.lag < 0) return drv.status = Status::RateBuffer;
@@ -182,7 +188,7 @@ DerivedRegs derived_registers(const Derived& drv) {
   regs.status_code = static_cast<uint32_t>(drv.status);
   regs.chunk = field(drv.chunk_size, 11, 0) | field(drv.G, 9, 16);
   regs.rate = field(drv.rq, 6, 0) | field(drv.rr, 9, 16);
-  regs.delay = field(drv.Drb, 10, 0) | field(drv.K, 10, 16);
+  regs.delay = field(drv.Drb, 10, 0) | field(drv.J, 3, 10) | field(drv.K, 10, 16);
   regs.mux = field(drv.M, 5, 0) | field(drv.max_se, 7, 8) | field(drv.X, 9, 16);
   regs.latency = field(drv.D, 12, 0);
   regs.buffer = field(drv.BS, 16, 0);
@@ -200,7 +206,7 @@ std::string derived_text(const Config& cfg, const Derived& drv) {
      << drv.SB << "\nQPmax " << drv.qp_max << "\nA " << drv.A << "\nmaxSe " << drv.max_se << "\nX "
      << drv.X << "\nM " << drv.M << "\nXs " << drv.Xs << "\nSmin " << drv.s_min << "\nslice_min "
      << drv.slice_min << "\ndlim " << drv.dlim
-     << "\nDmax " << drv.Dmax << "\nDrb " << drv.Drb << "\nK " << drv.K << "\nBS " << drv.BS << "\nT";
+     << "\nDmax " << drv.Dmax << "\nDrb " << drv.Drb << "\nJ " << drv.J << "\nK " << drv.K << "\nBS " << drv.BS << "\nT";
   for (int t : drv.T) os << " " << t;
   os << "\nD " << drv.D << "\nBint " << drv.Bint << "\nlag " << drv.lag << "\nich_on " << drv.ich_on
      << "\nbp_on " << drv.bp_on << "\ngap " << cfg.gap << "\n";
@@ -390,7 +396,7 @@ SlicePlan make_slice_plan(const Config& cfg, const Derived& drv, int row) {
   }
   for (int n = 0; n < drv.Ns; ++n) {
     const int budget = per_line ? (n / drv.G + 1) * drv.B : drv.SB;
-    plan.cap[n] = std::min(plan.R[n], budget - drv.X - plan.Z[n]);
+    plan.cap[n] = std::min(plan.R[n] + drv.J * drv.rq, budget - drv.X - plan.Z[n]);
   }
   return plan;
 }
@@ -420,6 +426,7 @@ std::array<uint8_t, kHeaderBytes> make_header(const Config& cfg, const Derived& 
   h[23] = static_cast<uint8_t>(cfg.flat_qp);
   h[24] = static_cast<uint8_t>(cfg.first_line_offset & 0xff);
   h[25] = static_cast<uint8_t>(cfg.flat_threshold);
+  h[26] = static_cast<uint8_t>(drv.J);
   for (int i = 0; i < kQpTableEntries; ++i) h[28 + i] = static_cast<uint8_t>(cfg.qp_table[i]);
   for (int i = 0; i < kNumThresholds; ++i) h[44 + i] = static_cast<uint8_t>(cfg.thresh_frac[i]);
   return h;
@@ -461,6 +468,7 @@ bool parse_header(const uint8_t* data, size_t size, HeaderFields& fields, std::s
   cfg.flat_qp = data[23];
   cfg.first_line_offset = static_cast<int8_t>(data[24]);
   cfg.flat_threshold = data[25];
+  fields.J = data[26];
   for (int i = 0; i < kQpTableEntries; ++i) cfg.qp_table[i] = data[28 + i];
   for (int i = 0; i < kNumThresholds; ++i) cfg.thresh_frac[i] = data[44 + i];
   cfg.gap = 0;

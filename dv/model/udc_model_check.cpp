@@ -179,7 +179,7 @@ void check_rate_control(const Config& cfg, const Derived& drv, const EncodeResul
       const GroupTrace& tr = g[n];
       ++rep.checks;
       const long budget = per_line ? static_cast<long>(n / drv.G + 1) * drv.B : static_cast<long>(drv.SB);
-      const long cap = std::min(R(n), budget - drv.X - after[n]);
+      const long cap = std::min(R(n) + static_cast<long>(drv.J) * drv.rq, budget - drv.X - after[n]);
       if (cap != tr.cap) rep.fail(where(tr) + "cap(n) differs from its recomputation");
 
       const long fullness = n < kQpLag ? 0L : g[n - kQpLag].F;
@@ -259,12 +259,13 @@ CheckReport check_encode(const Config& cfg, const EncodeResult& enc, const Pictu
       const int n = tr.tag.n;
       expect(tr.qp >= 0 && tr.qp <= drv.qp_max, at + "QP out of range");
       expect(tr.C <= tr.cap, at + "C(n) above cap(n)");
-      expect(tr.C <= tr.R, at + "C(n) above R(n)");
+      const size_t credited = static_cast<size_t>(std::min(n + drv.J, drv.Ns - 1));
+      expect(tr.C <= slice.groups[credited].R, at + "C(n) above R(n + J)");
       expect(tr.C >= tr.R_K, at + "C(n) below R(n-K)");
       expect(tr.C == prev_c + tr.size + tr.stuff, at + "C(n) bookkeeping");
       for (int k = 0; k < kNumSubstreams; ++k) expect(tr.ss_len[k] <= drv.max_se, at + "substream bits above maxSe");
       expect(tr.end_bit >= 0 && tr.end_bit <= prev_c + drv.X, at + "group bits beyond C(n-1) + X");
-      expect(tr.due_slot <= n + drv.Drb + drv.Xs, at + "group due later than Xs slots after its rate");
+      expect(tr.due_slot <= n + drv.Drb + drv.Xs + drv.J, at + "group due later than Xs + J slots after its rate");
 
       // per-group rate in closed form
       const long rate_end = static_cast<long>(tr.tag.line) * drv.B +

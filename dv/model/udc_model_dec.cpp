@@ -274,13 +274,13 @@ DecodeResult decode(const uint8_t* data, size_t size, const DecodeOptions& opt) 
     cfg.gap = opt.gap;
     status = derive(cfg, drv, ImplSupports::all(), opt.read);
   } else {
-    status = derive_with_drb(cfg, hdr.Drb, drv, opt.read);
+    status = derive_with_drb(cfg, hdr.Drb, hdr.J, drv, opt.read);
   }
   if (status != Status::Ok) {
     res.error = std::string("header configuration fails validation: ") + status_name(status);
     return res;
   }
-  if (hdr.chunk_size != drv.chunk_size || hdr.Drb != drv.Drb || hdr.K != drv.K || hdr.M != drv.M) {
+  if (hdr.chunk_size != drv.chunk_size || hdr.Drb != drv.Drb || hdr.J != drv.J || hdr.K != drv.K || hdr.M != drv.M) {
     res.error = "header derived values disagree with the derivation";
     return res;
   }
