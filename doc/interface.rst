@@ -189,7 +189,7 @@ Register           Bits    Field                  Reset   Meaning
                    31:16   ``GAP``                0       longest idle cycles
                                                           between input lines
 ``RC_CTRL``        4:0     ``FLAT_QP``            2       QP ceiling of flat groups
-                   12:8    ``FIRST_LINE_OFFSET``  0       signed QP offset, line 0
+                   12:8    ``FIRST_LINE_OFFSET``  4       signed QP offset, line 0
                    23:16   ``FLAT_THRESHOLD``     2       flatness range, 8-bit units
 ``QP_TABLEn``      8j+4:   entry ``4n + j``       below   QP for table index
                    8j
@@ -200,6 +200,8 @@ Register           Bits    Field                  Reset   Meaning
 ``DRV_RATE``       5:0     ``RATE_Q``             0       ``rq``
                    24:16   ``RATE_R``             0       ``rr``
 ``DRV_DELAY``      9:0     ``DRB``                0       drain delay, slots
+                   12:10   ``CREDIT``             0       slice-start credit ``J``,
+                                                          groups
                    25:16   ``K``                  0       removal delay, groups
 ``DRV_MUX``        4:0     ``M``                  0       mux delay, groups
                    14:8    ``MAX_SE``             0       ``maxSe``
@@ -212,7 +214,7 @@ Register           Bits    Field                  Reset   Meaning
 =================  ======  =====================  ======  ===========================
 
 ``THRESH3`` bits 31:24 are reserved. Reset values of the QP table, entries 0 to
-15: 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 14, 16, 18. Reset values of the
+15: 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 10, 12, 13, 14, 16. Reset values of the
 threshold fractions, 0 to 14: 16, 32, 48, 64, 80, 96, 112, 128, 144, 160,
 176, 192, 208, 224, 240. Table entries above ``QPmax`` act as ``QPmax``.
 
@@ -292,7 +294,7 @@ earlier, at ``A + Tcheck``. From cycle ``E + 1`` on:
 ===========  ======  ================================================
 Constant     Cycles  Derivation
 ===========  ======  ================================================
-``Tderive``  434     the configuration passes codes 1 to 7
+``Tderive``  442     the configuration passes codes 1 to 7
 ``Tcheck``   23      the configuration fails one of codes 1 to 7
 ===========  ======  ================================================
 

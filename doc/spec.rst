@@ -332,7 +332,7 @@ group sizes, so no QP is sent. Its state is kept per slice and restarts at the
 first group of every slice.
 
 Derived constants (see `Derived values`_): the removal delay ``K`` in groups,
-the buffer size ``BS = K x rq``, the absolute thresholds ``T(0..14)`` and the
+the slice-start credit ``J`` in groups, the buffer size ``BS = K x rq``, the absolute thresholds ``T(0..14)`` and the
 mux reserve ``X``.
 
 Let ``C(n)`` be the number of bits of groups 0 to ``n`` of the slice,
@@ -340,7 +340,12 @@ stuffing included (``C(n) = 0`` for ``n < 0``). ``Smax(q, n)`` is the size of
 group ``n`` in midpoint mode at QP ``q``, padding included, which is the largest
 size group ``n`` can take at that QP. The cap is::
 
-    cap(n) = min(R(n), E(n))
+    cap(n) = min(R(n) + J x rq, E(n))
+
+The credit ``J x rq`` lets the first groups of a slice spend up to ``J``
+groups' rate ahead of their own. Without it group 0 may spend only ``r(0)``
+bits while the guard must fit three midpoint groups, so every slice would
+start near ``QPmax`` and carry most of its error in its first groups.
 
 With one slice column, ``E(n) = SB - X - Z(n)``, where ``Z(n)`` is the sum of
 ``Smax(QPmax, j)`` over the groups ``j`` after ``n`` in the slice. With two or
@@ -357,12 +362,20 @@ Fullness::
 The rate controller keeps three guarantees for every content and every
 accepted configuration:
 
-* Latency and overflow: ``C(n) <= R(n)``, so every bit of group ``n`` is due
-  within the drain delay after the group.
+* Latency and overflow: ``C(n) <= R(n) + J x rq <= R(n + J)``, so every bit
+  of group ``n`` is due within ``J`` slots plus the drain delay after the
+  group.
 * Exact slice size: ``C(Ns - 1) <= SB - X``, so the slice's mux words and their
   padding fit in ``SB`` bits. With two or more columns, also
   ``C(n) <= (l + 1) x B - X`` at the last group ``n`` of every line ``l``.
 * No underflow: ``C(n) >= R(n - K)``, so the drain finds its bits present.
+
+The credit leaves the other two guarantees as they were. Stuffing is unchanged
+and the cap only grew, so ``R(n - K) <= cap(n)`` and ``C(n) >= R(n - K)``
+still hold. Because ``K = Drb - M - 1``, slot ``t`` still makes due only
+``R(t - Drb) <= C(t - M - 1)``. ``E(n)``, ``maxSe``, ``X`` and ``M`` do not
+depend on ``J``, so the exact slice size, the line chunks and the mux delay
+are unaffected.
 
 QP of group n
 ~~~~~~~~~~~~~
@@ -514,13 +527,16 @@ Byte   Size    Field
 23     1       ``flat_qp``
 24     1       ``first_line_offset`` (two's complement)
 25     1       ``flat_threshold``
-26     2       zero
+26     1       ``J``
+27     1       zero
 28     16      ``qp_table[0..15]``
 44     15      threshold fractions ``th(0..14)``
 59     5       zero
 =====  ======  ==================================================================
 
-The decoder takes every other value from `Derived values`_. A decoder rejects
+The decoder takes every other value from `Derived values`_. ``J`` is carried
+because it depends on ``gap``, which the decoder does not know, and a decoder
+checks it as it checks ``Drb``. A decoder rejects
 a header whose magic, version or derived values disagree with its own
 derivation.
 
@@ -548,12 +564,14 @@ Value           Rule
 ``Smin``        ``max over group types of Smax(QPmax, n)``, must not exceed ``rq``
 ``dlim``        deal admission limit, ``ceil((m - 1) x L / m) + 8`` pixels
 ``Dmax``        ``2 x L + 128`` cycles
-``Drb``         the largest value for which ``D <= Dmax``
+``Drb0``        the largest value of ``Drb`` for which ``D <= Dmax`` with ``J = 0``
+``J``           ``min(4, max(0, Drb0 - M - 1 - max(1, Xs)))``
+``Drb``         ``Drb0 - J``
 ``K``           ``Drb - M - 1``
 ``BS``          ``K x rq``
 ``T(i)``        ``(th(i) x BS) >> 8`` for ``i`` from 0 to 14
-``D``           ``dlim + Cpipe + 3 x (Drb + Xs) + gap x (floor((Drb + Xs) / G) + 2)``
-``lag``         ``Rphys - (ceil(B / G) x (Drb + Xs + 1) + X + Bint + 64)`` bits
+``D``           ``dlim + Cpipe + 3 x (Drb + Xs + J) + gap x (floor((Drb + Xs + J) / G) + 2)``
+``lag``         ``Rphys - (ceil(B / G) x (Drb + Xs + J + 1) + X + Bint + 64)`` bits
 ==============  ===================================================================
 
 ``gap`` is the programmed longest idle time between two input lines, in cycles.
@@ -563,11 +581,16 @@ of a slice core. ``Bint = 8 x ceil((m - 1) x chunk_size / m)`` is the
 interleave backlog a column can build while earlier columns of the same line
 are sent.
 
+The credit is taken only from the slack of ``K`` above ``max(1, Xs)``, so a
+configuration that is valid with ``J = 0`` stays valid. Since
+``Drb + J = Drb0``, ``D`` and ``lag`` keep their ``J = 0`` values, while
+``K`` and ``BS`` shrink by ``J`` groups and the thresholds with ``BS``.
+
 Latency
 ~~~~~~~
 
 A bit of group ``n`` lies at a stream position of at most ``C(n - 1) + X``,
-which is due at most ``Xs`` slots after the group's own rate. Its pixels wait
+which is due at most ``Xs + J`` slots after the group's own rate. Its pixels wait
 at most ``dlim`` cycles in the deal buffer, during which later columns also
 wait for earlier columns' chunks, and at most ``Cpipe`` cycles in the pipeline.
 Every idle gap between lines that falls inside the drain window adds its length.
@@ -605,8 +628,8 @@ Code  Failure
 8     ``Smin > rq``, or ``Ns x Smin > SB - X`` with one column, or
       ``G x Smin > B - X`` with two or more: groups at ``QPmax`` do not fit
       the per-group rate, the slice or the line
-9     ``Drb``, the largest value with ``D <= Dmax``, gives ``K < 1``,
-      ``K x rq < X`` or ``Drb >= Ns``, or no value gives ``D <= Dmax``
+9     ``Drb`` gives ``K < 1``, ``K x rq < X`` or ``Drb >= Ns``, or no
+      value gives ``D <= Dmax``
 10    reserved, never raised
 11    reserved, never raised
 ====  =====================================================================
@@ -641,7 +664,7 @@ reserve is spread over the whole slice, and at 6 bpp a slice of height 8
 passes from a width of 72.
 
 Code 10 is not raised because no configuration that passes code 9 can reach
-``lag < 0``. ``lag`` falls as ``Drb`` grows, ``Drb`` is largest at
+``lag < 0``. ``lag`` falls as ``Drb + J`` grows, ``Drb + J`` is largest at
 ``gap = 0``, and ``lag`` does not depend on ``slice_height``. At
 ``gap = 0``, over every legal ``slice_width``, column count, ``bpc``, format,
 ``bpp16`` and ``BP_EN``, with slice heights 8, 63 and 64, the smallest

@@ -18,13 +18,13 @@ module udc_cfg_derive
   localparam int unsigned ThreshIdxW = 4;
   localparam int unsigned RateCeilW = RateQW + 1;
   localparam int unsigned SlotsW = 9;  // Xs
-  localparam int unsigned SpanW = 11;  // Drb + Xs
+  localparam int unsigned SpanW = 11;  // Drb + Xs + J
   localparam int unsigned DrainQuotW = 7;  // whole periods in the budget
   localparam int unsigned BpcSeW = MaxSeW + 1;
   localparam int unsigned ColsW = 3;
   localparam int unsigned Bpp16W = 8;
   localparam int unsigned MuxSpanW = 8;  // maxSe + 15 + bias of M
-  localparam int unsigned DelayGroupsW = 8;  // floor((Drb + Xs) / G) + 2
+  localparam int unsigned DelayGroupsW = 8;  // floor((Drb + Xs + J) / G) + 2
   localparam int unsigned ColsLessW = 2;  // m - 1
   localparam int unsigned DealProdW = 12;  // (m - 1) x L
   localparam int unsigned SminW = 5;
@@ -100,11 +100,15 @@ module udc_cfg_derive
     StepSpan,
     StepDrain,
     StepRemoval,
+    StepCredit,
+    StepCreditDrain,
+    StepCreditRemoval,
     StepBuffer,
     StepBufferCheck,
     StepSliceCheck,
     StepThresh,
     StepDelaySum,
+    StepSpanCredit,
     StepDelayDiv,
     StepDelayGroups,
     StepGapMul,
@@ -159,9 +163,10 @@ module udc_cfg_derive
     logic [DrainQuotW-1:0]                 drain_quot;
     logic [DelayW-1:0]                     drain_delay;
     logic [DelayW-1:0]                     removal_delay;
+    logic [CreditW-1:0]                    credit;
     logic [BufferW-1:0]                    buffer_size;
     logic [NumThresholds-1:0][BufferW-1:0] thresh;
-    logic [SpanW-1:0]                      span;           // Drb + Xs
+    logic [SpanW-1:0]                      span;           // Drb + Xs + J
     logic [LatencyW-1:0]                   latency;
     logic signed [LagW-1:0]                lag;
     logic                                  pic_rem;        // pic_height not a multiple
@@ -344,6 +349,14 @@ module udc_cfg_derive
       StepDrain: step_op = step_entry(OpSub, 1, 1'b1, tmp_q, AccW'(work_q.reserve_slots));
       StepRemoval:
       step_op = step_entry(OpSub, 1, 1'b0, AccW'(work_q.drain_delay), AccW'(work_q.mux_delay));
+      // Xs is at least 1 because X is positive, so K - Xs is the slack above the smallest K.
+      StepCredit:
+      step_op =
+          step_entry(OpSub, 1, 1'b1, AccW'(work_q.removal_delay), AccW'(work_q.reserve_slots));
+      StepCreditDrain:
+      step_op = step_entry(OpSub, 1, 1'b1, AccW'(work_q.drain_delay), AccW'(work_q.credit));
+      StepCreditRemoval:
+      step_op = step_entry(OpSub, 1, 1'b1, AccW'(work_q.removal_delay), AccW'(work_q.credit));
       StepBuffer:
       step_op =
           step_entry(OpMul, RateQW, 1'b0, AccW'(work_q.rate_quot), AccW'(work_q.removal_delay));
@@ -355,6 +368,8 @@ module udc_cfg_derive
       step_op = step_entry(OpMul, FracW, 1'b0, AccW'(fraction), AccW'(work_q.buffer_size));
       StepDelaySum:
       step_op = step_entry(OpAdd, 1, 1'b0, AccW'(work_q.drain_delay), AccW'(work_q.reserve_slots));
+      StepSpanCredit:
+      step_op = step_entry(OpAdd, 1, 1'b0, AccW'(work_q.span), AccW'(work_q.credit));
       StepDelayDiv:
       step_op = step_entry(OpDiv, SpanW, 1'b0, AccW'(work_q.span), AccW'(work_q.groups));
       StepDelayGroups: step_op = step_entry(OpAdd, 1, 1'b0, tmp_q, AccW'(DelayGroupsBias));
@@ -565,11 +580,18 @@ module udc_cfg_derive
         work_d.removal_delay = result[DelayW-1:0];
         if (removal_bad) work_d.drain_fail = 1'b1;
       end
+      StepCredit: begin
+        if (sum_neg || work_q.drain_fail) work_d.credit = '0;
+        else if (result > AccW'(CreditMax)) work_d.credit = CreditW'(CreditMax);
+        else work_d.credit = result[CreditW-1:0];
+      end
+      StepCreditDrain: work_d.drain_delay = result[DelayW-1:0];
+      StepCreditRemoval: work_d.removal_delay = result[DelayW-1:0];
       StepBuffer: if (!work_q.drain_fail) work_d.buffer_size = result[BufferW-1:0];
       StepBufferCheck: if (sum_neg) work_d.drain_fail = 1'b1;
       StepSliceCheck: if (!sum_neg) work_d.drain_fail = 1'b1;
       StepThresh: work_d.thresh[thresh_idx_q] = result[ThreshShift+:BufferW];
-      StepDelaySum: work_d.span = result[SpanW-1:0];
+      StepDelaySum, StepSpanCredit: work_d.span = result[SpanW-1:0];
       StepLatency: work_d.latency = result[LatencyW-1:0];
       StepLag: work_d.lag = result[LagW-1:0];
       default: ;
@@ -638,6 +660,7 @@ module udc_cfg_derive
     derive_result.mux_delay = work_q.mux_delay;
     derive_result.drain_delay = work_q.drain_delay;
     derive_result.removal_delay = work_q.removal_delay;
+    derive_result.credit = work_q.credit;
     derive_result.buffer_size = work_q.buffer_size;
     derive_result.thresh = work_q.thresh;
     derive_result.deal_limit = work_q.deal_limit;

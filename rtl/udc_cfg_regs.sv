@@ -104,6 +104,7 @@ module udc_cfg_regs
     logic [RateQW-1:0]     rate_q;
     logic [DelayW-1:0]     removal_delay;
     logic [DelayW-1:0]     drain_delay;
+    logic [CreditW-1:0]    credit;
     logic [ReserveW-1:0]   mux_reserve;
     logic [MaxSeW-1:0]     max_se;
     logic [MuxDelayW-1:0]  mux_delay;
@@ -244,7 +245,7 @@ module udc_cfg_regs
       end
       WordDrvChunk: read_data = {7'd0, drv_q.groups, 5'd0, drv_q.chunk_size};
       WordDrvRate: read_data = {7'd0, drv_q.rate_r, 10'd0, drv_q.rate_q};
-      WordDrvDelay: read_data = {6'd0, drv_q.removal_delay, 6'd0, drv_q.drain_delay};
+      WordDrvDelay: read_data = {6'd0, drv_q.removal_delay, 3'd0, drv_q.credit, drv_q.drain_delay};
       WordDrvMux: read_data = {7'd0, drv_q.mux_reserve, 1'd0, drv_q.max_se, 3'd0, drv_q.mux_delay};
       WordDrvLatency: read_data = DataW'(drv_q.latency);
       WordDrvBuffer: read_data = DataW'(drv_q.buffer_size);
@@ -403,13 +404,14 @@ module udc_cfg_regs
     cfg.chroma = Chroma444;
     cfg.bpp16 = 8'd128;
     cfg.flat_qp = QpW'(2);
+    cfg.first_line_offset = QpW'(4);
     cfg.flat_threshold = 8'd2;
     cfg.qp_table = {
-      5'd18,
       5'd16,
       5'd14,
+      5'd13,
       5'd12,
-      5'd11,
+      5'd10,
       5'd10,
       5'd9,
       5'd8,
@@ -458,6 +460,7 @@ module udc_cfg_regs
       drv_q.rate_q <= derive_result.rate_q;
       drv_q.removal_delay <= derive_result.removal_delay;
       drv_q.drain_delay <= derive_result.drain_delay;
+      drv_q.credit <= derive_result.credit;
       drv_q.mux_reserve <= derive_result.mux_reserve;
       drv_q.max_se <= derive_result.max_se;
       drv_q.mux_delay <= derive_result.mux_delay;

@@ -73,6 +73,8 @@ package udc_pkg;
   localparam int unsigned SliceBitsW = 20;  // up to 786,432
   localparam int unsigned RcW = 22;  // signed bit counts of the rate controller
   localparam int unsigned DelayW = 10;  // Drb and K, slots and groups
+  localparam int unsigned CreditW = 3;  // J, groups
+  localparam int unsigned CreditMax = 4;
   localparam int unsigned BufferW = 16;  // BS
   localparam int unsigned LatencyW = 12;  // D, up to 2,176
   localparam int unsigned LagW = 17;  // signed
@@ -161,6 +163,7 @@ package udc_pkg;
     logic [ReserveW-1:0]                   mux_reserve;        // X
     logic [MuxDelayW-1:0]                  mux_delay;          // M
     logic [DelayW-1:0]                     drain_delay;        // Drb
+    logic [CreditW-1:0]                    credit;             // J
     logic [DelayW-1:0]                     removal_delay;      // K
     logic [BufferW-1:0]                    buffer_size;        // BS
     logic [NumThresholds-1:0][BufferW-1:0] thresh;             // T

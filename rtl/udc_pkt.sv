@@ -56,6 +56,7 @@ module udc_pkt
   localparam int unsigned HdrFlatQp = 23;
   localparam int unsigned HdrFirstLine = 24;
   localparam int unsigned HdrFlatThreshold = 25;
+  localparam int unsigned HdrCredit = 26;
   localparam int unsigned HdrQpTable = 28;
   localparam int unsigned HdrThresh = 44;
 
@@ -130,6 +131,7 @@ module udc_pkt
     header[HdrFlatQp] = 8'(cfg.flat_qp);
     header[HdrFirstLine] = {{(8 - QpW) {cfg.first_line_offset[QpW-1]}}, cfg.first_line_offset};
     header[HdrFlatThreshold] = cfg.flat_threshold;
+    header[HdrCredit] = 8'(cfg.credit);
     for (int unsigned entry = 0; entry < QpTableEntries; entry++) begin
       header[HdrQpTable+entry] = 8'(cfg.qp_table[entry]);
     end

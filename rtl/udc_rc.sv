@@ -79,6 +79,7 @@ module udc_rc
     logic [SliceBitsW-1:0]                 slice_bits;
     logic [ReserveW-1:0]                   mux_reserve;
     logic [DelayW-1:0]                     removal_delay;
+    logic [CreditW-1:0]                    credit;             // J
     logic [RateQW-1:0]                     rate_q;
     logic [GroupW-1:0]                     rate_r;
   } rc_set_t;
@@ -93,23 +94,25 @@ module udc_rc
     rc_head_t room_start_sat;
     rc_head_t room_start_last_sat;
     logic [ChromaSets-1:0][IncW-1:0] line_step;  // first group of a line, by its components
+    rc_head_t rate_start;  // J x rq
+    rc_bits_t rate_first;  // R(0) + J x rq
   } rc_derived_t;
 
   // The request side and the size side run apart by up to three groups. They meet in two
   // four-entry rings indexed by the group number: a record per request for the group's size,
   // and the state after each size for the QP request three groups later.
   typedef struct packed {
-    rc_bits_t rate_sum;     // R(n)
+    rc_bits_t rate_sum;     // R(n) + J x rq
     rc_bits_t room;         // E(n)
     rc_bits_t removal;      // R(n - K)
-    rc_head_t rate_margin;  // R(n) - R(n - K)
+    rc_head_t rate_margin;  // R(n) + J x rq - R(n - K)
     rc_head_t room_margin;  // E(n) - R(n - K)
   } rc_record_t;
 
   // Size side to request side, the state after group n for the QP of group n + 3.
   typedef struct packed {
     logic [NumThresholds-1:0] flags;       // F(n) >= T(i)
-    rc_head_t                 rate_slack;  // R(n) - C(n)
+    rc_head_t                 rate_slack;  // R(n) + J x rq - C(n)
     rc_head_t                 room_slack;  // E(n) - C(n)
   } rc_result_t;
 
@@ -124,6 +127,8 @@ module udc_rc
     logic [RateQW-1:0]     rate_q;
     rc_bits_t              room_start;
     rc_head_t              room_start_sat;
+    rc_head_t              rate_start;
+    rc_bits_t              rate_first;
     logic [PicHeightW-1:0] lines_after;
     logic                  next_last_row;
     logic [DelayW-1:0]     lag_start;       // K - 1
@@ -286,6 +291,7 @@ module udc_rc
     result.slice_bits        = cfg.slice_bits;
     result.mux_reserve       = cfg.mux_reserve;
     result.removal_delay     = cfg.removal_delay;
+    result.credit            = cfg.credit;
     result.rate_q            = cfg.rate_q;
     result.rate_r            = cfg.rate_r;
     return result;
@@ -307,6 +313,7 @@ module udc_rc
     rc_bits_t                      line_floor;
     rc_bits_t                      first_size;
     udc_gtag_t                     first_tag;
+    rc_head_t                      credit_bits;
     for (int i = 0; i < QpTableEntries; i++) begin
       shifted = (QpW + 2)'(signed'({1'b0, set.table_norm[i]})) + (QpW + 2)'(set.first_line_offset);
       if (shifted < 0) begin
@@ -369,6 +376,15 @@ module udc_rc
         result.line_step[comps] = IncW'(first_size);
       end
     end
+
+    // Slice-start credit
+    // The rate bound is R(n) + J x rq for every group, so the slack before the first group
+    // starts at J x rq rather than 0.
+    credit_bits = (set.credit[2] ? rc_head_t'(set.rate_q) << 2 : '0) +
+        (set.credit[1] ? rc_head_t'(set.rate_q) << 1 : '0) +
+        (set.credit[0] ? rc_head_t'(set.rate_q) : '0);
+    result.rate_start = credit_bits;
+    result.rate_first = rc_bits_t'(set.rate_q) + rc_bits_t'(credit_bits);
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -445,6 +461,7 @@ module udc_rc
   rc_head_t rate_margin2_q;
   rc_head_t room_margin2_q;
   rc_head_t room_start_sat_q;
+  rc_head_t rate_start_q;
   logic [RateQW-1:0] rate1_q;
   logic [PairW-1:0] rate_pair_q;
   logic [IncW-1:0] room_inc1_q;
@@ -593,6 +610,8 @@ module udc_rc
       view.rate_q = set_q[set].rate_q;
       view.room_start = pred_rc_qp_req_tag.frame_first ? start_frame : start_next;
       view.room_start_sat = pred_rc_qp_req_tag.frame_first ? start_frame_sat : start_next_sat;
+      view.rate_start = derived_q[set].rate_start;
+      view.rate_first = derived_q[set].rate_first;
       view.lines_after = lines_left - PicHeightW'(set_q[set].slice_height);
       view.next_last_row = (view.lines_after == PicHeightW'(set_q[set].slice_height));
       view.lag_start = set_q[set].removal_delay - DelayW'(1);
@@ -604,15 +623,16 @@ module udc_rc
   // Rate, removal and room of group n
   assign req_room_inc = req_view.room_inc;
   assign req_rate = req_first ? req_view.rate_q : cur_rate;
-  assign req_rate_sum = req_first ? rc_bits_t'(req_view.rate_q) : rc_bits_t'(cur_sum);
+  assign req_rate_sum = req_first ? req_view.rate_first :
+      rc_bits_t'(cur_sum) + rc_bits_t'(rate_start_q);
   assign req_removal = lag_on_now ? rc_bits_t'(lag_sum) : '0;
 
   assign room_prev = req_first ? req_view.room_start : room_q;
   assign room_now = room_prev + rc_bits_t'(req_room_inc);
 
   // History of groups n - 1 and n - 2; none before the first group of a slice
-  assign rate_margin1 = req_first ? '0 : prev_rate_margin;
-  assign rate_margin2 = req_first ? '0 : rate_margin2_q;
+  assign rate_margin1 = req_first ? req_view.rate_start : prev_rate_margin;
+  assign rate_margin2 = req_first ? req_view.rate_start : rate_margin2_q;
   assign room_margin1 = req_first ? req_view.room_start_sat : prev_room_margin;
   assign room_margin2 = req_first ? req_view.room_start_sat : room_margin2_q;
   assign rate1 = req_first ? '0 : rate1_q;
@@ -623,7 +643,7 @@ module udc_rc
   // State after group n - 3
   always_comb begin
     if (index_below_three) begin
-      prior_rate_slack = '0;
+      prior_rate_slack = req_first ? req_view.rate_start : rate_start_q;
       prior_room_slack = req_first ? req_view.room_start_sat : room_start_sat_q;
     end else begin
       prior_rate_slack = result_q[req_result_ptr].rate_slack;
@@ -659,6 +679,7 @@ module udc_rc
       next_last_row_q  <= 1'b0;
       room_q           <= '0;
       room_start_sat_q <= '0;
+      rate_start_q     <= '0;
       rate_margin2_q   <= '0;
       room_margin2_q   <= '0;
       rate1_q          <= '0;
@@ -683,6 +704,7 @@ module udc_rc
         lines_after_q    <= req_view.lines_after;
         next_last_row_q  <= req_view.next_last_row;
         room_start_sat_q <= req_view.room_start_sat;
+        rate_start_q     <= req_view.rate_start;
       end
     end
   end
@@ -907,7 +929,7 @@ module udc_rc
   assign stuff_take = (stuff_diff > 0);
   assign stuff_now = stuff_take ? StuffW'(stuff_diff) : '0;
   assign c_next = stuff_take ? size_record_q.removal : c_sum;
-  // cap(n) = min(R(n), E(n)) is exceeded when either bound is.
+  // cap(n) = min(R(n) + J x rq, E(n)) is exceeded when either bound is.
   assign removal_over = (size_record_q.removal > size_record_q.rate_sum) ||
       (size_record_q.removal > size_record_q.room);
   assign over_now = stuff_take ? removal_over :

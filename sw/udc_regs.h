@@ -166,19 +166,19 @@
 #define UDC_RC_CTRL_FLAT_QP_RESET            2u
 #define UDC_RC_CTRL_FIRST_LINE_OFFSET_SHIFT  8u
 #define UDC_RC_CTRL_FIRST_LINE_OFFSET_MASK   0x00001F00u
-#define UDC_RC_CTRL_FIRST_LINE_OFFSET_RESET  0u
+#define UDC_RC_CTRL_FIRST_LINE_OFFSET_RESET  4u
 #define UDC_RC_CTRL_FLAT_THRESHOLD_SHIFT     16u
 #define UDC_RC_CTRL_FLAT_THRESHOLD_MASK      0x00FF0000u
 #define UDC_RC_CTRL_FLAT_THRESHOLD_RESET     2u
-#define UDC_RC_CTRL_RESET                    0x00020002u
+#define UDC_RC_CTRL_RESET                    0x00020402u
 
 /* QP_TABLE0-3: entry 4n + j in bits 8j + 4 to 8j */
 #define UDC_QP_TABLE_ENTRY_SHIFT(j)  (8u * (uint32_t)(j))
 #define UDC_QP_TABLE_ENTRY_MASK(j)   (0x1Fu << UDC_QP_TABLE_ENTRY_SHIFT(j))
 #define UDC_QP_TABLE0_RESET          0x03020100u
 #define UDC_QP_TABLE1_RESET          0x07060504u
-#define UDC_QP_TABLE2_RESET          0x0B0A0908u
-#define UDC_QP_TABLE3_RESET          0x12100E0Cu
+#define UDC_QP_TABLE2_RESET          0x0A0A0908u
+#define UDC_QP_TABLE3_RESET          0x100E0D0Cu
 
 /* THRESH0-3: fraction 4n + j in bits 8j + 7 to 8j, THRESH3 bits 31:24 reserved */
 #define UDC_THRESH_FRAC_SHIFT(j)     (8u * (uint32_t)(j))
@@ -204,6 +204,8 @@
 /* DRV_DELAY */
 #define UDC_DRV_DELAY_DRB_SHIFT         0u
 #define UDC_DRV_DELAY_DRB_MASK          0x000003FFu
+#define UDC_DRV_DELAY_CREDIT_SHIFT      10u
+#define UDC_DRV_DELAY_CREDIT_MASK       0x00001C00u
 #define UDC_DRV_DELAY_K_SHIFT           16u
 #define UDC_DRV_DELAY_K_MASK            0x03FF0000u
 

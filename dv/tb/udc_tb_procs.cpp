@@ -40,11 +40,11 @@ std::vector<RegInfo> register_map() {
       {kRegSliceSize, "SLICE_SIZE", RegInfo::RW, 0x00100100u, 0x007f07ffu},
       {kRegFormat, "FORMAT", RegInfo::RW, 0x0000000au, 0x0000013fu},
       {kRegRate, "RATE", RegInfo::RW, 0x00000080u, 0xffff00ffu},
-      {kRegRcCtrl, "RC_CTRL", RegInfo::RW, 0x00020002u, 0x00ff1f1fu},
+      {kRegRcCtrl, "RC_CTRL", RegInfo::RW, 0x00020402u, 0x00ff1f1fu},
       {kRegQpTable0 + 0, "QP_TABLE0", RegInfo::RW, 0x03020100u, 0x1f1f1f1fu},
       {kRegQpTable0 + 4, "QP_TABLE1", RegInfo::RW, 0x07060504u, 0x1f1f1f1fu},
-      {kRegQpTable0 + 8, "QP_TABLE2", RegInfo::RW, 0x0b0a0908u, 0x1f1f1f1fu},
-      {kRegQpTable0 + 12, "QP_TABLE3", RegInfo::RW, 0x12100e0cu, 0x1f1f1f1fu},
+      {kRegQpTable0 + 8, "QP_TABLE2", RegInfo::RW, 0x0a0a0908u, 0x1f1f1f1fu},
+      {kRegQpTable0 + 12, "QP_TABLE3", RegInfo::RW, 0x100e0d0cu, 0x1f1f1f1fu},
       {kRegThresh0 + 0, "THRESH0", RegInfo::RW, 0x40302010u, 0xffffffffu},
       {kRegThresh0 + 4, "THRESH1", RegInfo::RW, 0x80706050u, 0xffffffffu},
       {kRegThresh0 + 8, "THRESH2", RegInfo::RW, 0xc0b0a090u, 0xffffffffu},
@@ -433,7 +433,7 @@ std::vector<RunReport> reset_first_cycle(const Settings& settings, Corpus& corpu
 
 // RACES
 // Cycles of configuration events at the ports, from the interface note
-constexpr long kTderive = 434;
+constexpr long kTderive = 442;
 constexpr long kTcheck = 23;
 constexpr long kSinkStall = 1000;
 constexpr long kDeriveWatch = 4000;

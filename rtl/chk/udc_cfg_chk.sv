@@ -44,7 +44,7 @@ module udc_cfg_chk
   // Derivation length from the access phase of the commit to derive_done, in
   // cycles, for a configuration that passes the range checks and for one that
   // fails them.
-  localparam int unsigned DeriveCycles = 434;
+  localparam int unsigned DeriveCycles = 442;
   localparam int unsigned DeriveRangeCycles = 23;
   localparam int unsigned CycleCountW = 10;
   localparam int unsigned LatencyBase = 128;

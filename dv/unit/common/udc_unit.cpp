@@ -38,6 +38,7 @@ const Layout& cfg_layout() {
       {"mux_reserve", 9, 1},
       {"mux_delay", 5, 1},
       {"drain_delay", 10, 1},
+      {"credit", 3, 1},
       {"removal_delay", 10, 1},
       {"buffer_size", 16, 1},
       {"thresh", 16, udc::kNumThresholds},
@@ -134,6 +135,7 @@ void pack_cfg(Bits& sets, int set, const udc::Config& cfg, const udc::Derived& d
   put("mux_reserve", drv.X);
   put("mux_delay", drv.M);
   put("drain_delay", drv.Drb);
+  put("credit", drv.J);
   put("removal_delay", drv.K);
   put("buffer_size", drv.BS);
   for (int i = 0; i < udc::kNumThresholds; ++i) put("thresh", drv.T[i], i);
