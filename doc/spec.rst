@@ -332,8 +332,8 @@ group sizes, so no QP is sent. Its state is kept per slice and restarts at the
 first group of every slice.
 
 Derived constants (see `Derived values`_): the removal delay ``K`` in groups,
-the slice-start credit ``J`` in groups, the buffer size ``BS = K x rq``, the absolute thresholds ``T(0..14)`` and the
-mux reserve ``X``.
+the slice-start credit ``J`` in groups, the buffer size ``BS = K x rq``, the
+absolute thresholds ``T(0..14)`` and the mux reserve ``X``.
 
 Let ``C(n)`` be the number of bits of groups 0 to ``n`` of the slice,
 stuffing included (``C(n) = 0`` for ``n < 0``). ``Smax(q, n)`` is the size of
@@ -536,9 +536,8 @@ Byte   Size    Field
 
 The decoder takes every other value from `Derived values`_. ``J`` is carried
 because it depends on ``gap``, which the decoder does not know, and a decoder
-checks it as it checks ``Drb``. A decoder rejects
-a header whose magic, version or derived values disagree with its own
-derivation.
+checks it as it checks ``Drb``. A decoder rejects a header whose magic,
+version or derived values disagree with its own derivation.
 
 Derived values
 --------------
@@ -590,8 +589,8 @@ Latency
 ~~~~~~~
 
 A bit of group ``n`` lies at a stream position of at most ``C(n - 1) + X``,
-which is due at most ``Xs + J`` slots after the group's own rate. Its pixels wait
-at most ``dlim`` cycles in the deal buffer, during which later columns also
+which is due at most ``Xs + J`` slots after the group's own rate. Its pixels
+wait at most ``dlim`` cycles in the deal buffer, during which later columns also
 wait for earlier columns' chunks, and at most ``Cpipe`` cycles in the pipeline.
 Every idle gap between lines that falls inside the drain window adds its length.
 With two or more columns every bit of a line lies in its own line's chunk, so
