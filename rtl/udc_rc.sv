@@ -143,6 +143,31 @@ module udc_rc
     return (first < second) ? first : second;
   endfunction
 
+  // The six compares run side by side, which halves the depth of two rounds of head_min.
+  function automatic rc_head_t head_min4(input rc_head_t first, input rc_head_t second,
+                                         input rc_head_t third, input rc_head_t fourth);
+    logic first_second;
+    logic first_third;
+    logic first_fourth;
+    logic second_third;
+    logic second_fourth;
+    logic third_fourth;
+    first_second  = (first <= second);
+    first_third   = (first <= third);
+    first_fourth  = (first <= fourth);
+    second_third  = (second <= third);
+    second_fourth = (second <= fourth);
+    third_fourth  = (third <= fourth);
+    if (first_second && first_third && first_fourth) begin
+      return first;
+    end else if (!first_second && second_third && second_fourth) begin
+      return second;
+    end else if (!first_third && !second_third && third_fourth) begin
+      return third;
+    end
+    return fourth;
+  endfunction
+
   // Midpoint size of a group at every QP, for one bit depth and unit set.
   function automatic smax_row_t smax_row(input int depth, input units_e unit_set);
     smax_row_t row;
@@ -776,8 +801,8 @@ module udc_rc
   // from registers, and the size of group n - 1 is added to each QP's size rather than taken
   // from the limit, which keeps a wide subtract out of the loop through smax_last_q.
   assign head_1 = head_min(q1_head_rate_1_q, q1_head_room_1_q);
-  assign head_before_last = head_min(
-      head_min(q1_head_rate_c_q, q1_head_room_c_q), head_min(q1_head_rate_2_q, q1_head_room_2_q)
+  assign head_before_last = head_min4(
+      q1_head_rate_c_q, q1_head_room_c_q, q1_head_rate_2_q, q1_head_room_2_q
   );
 
   always_comb begin
