@@ -57,7 +57,8 @@ module udc_rc
   localparam rc_head_t SatMax = rc_head_t'((1 << (SatW - 1)) - 1);
   localparam rc_head_t SatMin = -rc_head_t'(1 << (SatW - 1));
 
-  // Fields of a set, copied from cfg_sets with at most one compare per field.
+  // Fields of a set, copied from cfg_sets, and the floors and budgets that take only shifts and
+  // adds of its fields.
   typedef struct packed {
     logic [QpTableEntries-1:0][QpW-1:0]    table_norm;         // min(qp_table, QPmax)
     logic signed [QpW-1:0]                 first_line_offset;
@@ -66,18 +67,17 @@ module udc_rc
     logic [NumThresholds-1:0][BufferW-1:0] thresh;
     logic [NumThresholds-1:0]              start_flags;        // 0 >= T(i)
     logic                                  multi_col;
-    logic                                  odd_groups;
     logic                                  odd_last_row;       // odd 4:2:0 picture, one column
     logic                                  single_row;
     logic [BpcW-1:0]                       bpc;
     udc_chroma_e                           chroma;
     logic [PicHeightW-1:0]                 pic_height;
     logic [SliceHeightW-1:0]               slice_height;
-    logic [SliceGroupW-1:0]                slice_groups;
     logic [GroupW-1:0]                     groups;
-    logic [ChunkW-1:0]                     chunk_size;
-    logic [SliceBitsW-1:0]                 slice_bits;
-    logic [ReserveW-1:0]                   mux_reserve;
+    rc_bits_t                              room_base;          // SB - X, or -X with columns
+    logic [SliceGroupW+4:0]                slice_floor;        // Z(-1)
+    logic [GroupW+4:0]                     unit_floor;         // chroma units of a line at QPmax
+    rc_bits_t                              line_room;          // B less the line's luma floor
     logic [DelayW-1:0]                     removal_delay;
     logic [RateQW-1:0]                     rate_q;
     logic [GroupW-1:0]                     rate_r;
@@ -286,7 +286,11 @@ module udc_rc
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic rc_set_t copy_set(input udc_cfg_t cfg);
-    rc_set_t result;
+    rc_set_t                   result;
+    logic    [SliceGroupW+4:0] groups_total;
+    logic    [SliceGroupW+4:0] odd_lines;
+    logic    [       GroupW:0] sub_units;
+    logic    [     GroupW+4:0] extra_units;
     for (int i = 0; i < QpTableEntries; i++) begin
       result.table_norm[i] = (cfg.qp_table[i] > cfg.qp_max) ? cfg.qp_max : cfg.qp_table[i];
     end
@@ -298,40 +302,56 @@ module udc_rc
     result.flat_qp           = cfg.flat_qp;
     result.thresh            = cfg.thresh;
     result.multi_col         = (cfg.slice_cols != 3'(SingleCol));
-    result.odd_groups        = cfg.groups[0];
     result.odd_last_row      = !result.multi_col && cfg.chroma == Chroma420 && cfg.pic_height[0];
     result.single_row        = (cfg.pic_height == PicHeightW'(cfg.slice_height));
     result.bpc               = cfg.bpc;
     result.chroma            = cfg.chroma;
     result.pic_height        = cfg.pic_height;
     result.slice_height      = cfg.slice_height;
-    result.slice_groups      = cfg.slice_groups;
     result.groups            = cfg.groups;
-    result.chunk_size        = cfg.chunk_size;
-    result.slice_bits        = cfg.slice_bits;
-    result.mux_reserve       = cfg.mux_reserve;
     result.removal_delay     = cfg.removal_delay;
     result.rate_q            = cfg.rate_q;
     result.rate_r            = cfg.rate_r;
+
+    // Z(-1), the QPmax midpoint bits of the whole slice: 7 per group and 10 per chroma
+    // unit pair or subsampled unit, written as shifts and adds.
+    groups_total             = (SliceGroupW + 5)'(cfg.slice_groups);
+    odd_lines                = cfg.groups[0] ? (SliceGroupW + 5)'(cfg.slice_height) : '0;
+    case (cfg.chroma)
+      Chroma422:
+      result.slice_floor = (groups_total << 4) + groups_total + (odd_lines << 3) + (odd_lines << 1);
+      Chroma420:
+      result.slice_floor = (groups_total << 3) + (groups_total << 2) + (odd_lines << 2) + odd_lines;
+      default: result.slice_floor = (groups_total << 4) + groups_total;
+    endcase
+    sub_units = (GroupW + 1)'(cfg.groups) + (GroupW + 1)'(1);
+    extra_units = (GroupW + 5)'(sub_units >> 1);
+    result.unit_floor = (extra_units << 3) + (extra_units << 1);
+
+    // Budgets before the floors
+    if (result.multi_col) begin
+      result.room_base = -rc_bits_t'(cfg.mux_reserve);
+    end else begin
+      result.room_base = rc_bits_t'(cfg.slice_bits) - rc_bits_t'(cfg.mux_reserve);
+    end
+    if (cfg.chroma == Chroma444) begin
+      result.line_room = (rc_bits_t'(cfg.chunk_size) << 3) - (rc_bits_t'(cfg.groups) << 4) -
+          rc_bits_t'(cfg.groups);
+    end else begin
+      result.line_room = (rc_bits_t'(cfg.chunk_size) << 3) - (rc_bits_t'(cfg.groups) << 3) +
+          rc_bits_t'(cfg.groups);
+    end
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic rc_derived_t derive(input rc_set_t set);
-    rc_derived_t                   result;
-    logic signed [        QpW+1:0] shifted;
-    logic        [SliceGroupW+4:0] groups_total;
-    logic        [SliceGroupW+4:0] slice_floor;
-    logic        [SliceGroupW+4:0] odd_lines;
-    logic        [       GroupW:0] sub_units;
-    logic        [     GroupW+4:0] extra_units;
-    rc_bits_t                      line_bits;
-    rc_bits_t                      luma_floor;
-    rc_bits_t                      unit_floor;
-    rc_bits_t                      line_floor;
-    rc_bits_t                      first_size;
-    udc_gtag_t                     first_tag;
+    rc_derived_t           result;
+    logic signed [QpW+1:0] shifted;
+    rc_bits_t              line_floor;
+    rc_bits_t              first_size;
+    udc_gtag_t             first_tag;
     for (int i = 0; i < QpTableEntries; i++) begin
       shifted = (QpW + 2)'(signed'({1'b0, set.table_norm[i]})) + (QpW + 2)'(set.first_line_offset);
       if (shifted < 0) begin
@@ -343,28 +363,14 @@ module udc_rc
       end
     end
 
-    // Z(-1), the QPmax midpoint bits of the whole slice: 7 per group and 10 per chroma
-    // unit pair or subsampled unit, written as shifts and adds.
-    groups_total = (SliceGroupW + 5)'(set.slice_groups);
-    odd_lines    = set.odd_groups ? (SliceGroupW + 5)'(set.slice_height) : '0;
-    case (set.chroma)
-      Chroma422:
-      slice_floor = (groups_total << 4) + groups_total + (odd_lines << 3) + (odd_lines << 1);
-      Chroma420:
-      slice_floor = (groups_total << 3) + (groups_total << 2) + (odd_lines << 2) + odd_lines;
-      default: slice_floor = (groups_total << 4) + groups_total;
-    endcase
-    sub_units   = (GroupW + 1)'(set.groups) + (GroupW + 1)'(1);
-    extra_units = (GroupW + 5)'(sub_units >> 1);
+    // E(-1)
     if (set.multi_col) begin
-      result.room_start = -rc_bits_t'(set.mux_reserve);
+      result.room_start = set.room_base;
     end else begin
-      result.room_start = rc_bits_t'(set.slice_bits) - rc_bits_t'(set.mux_reserve) -
-          rc_bits_t'(slice_floor);
+      result.room_start = set.room_base - rc_bits_t'(set.slice_floor);
     end
     if (set.odd_last_row) begin
-      result.room_start_last = result.room_start - (rc_bits_t'(extra_units) << 3) -
-          (rc_bits_t'(extra_units) << 1);
+      result.room_start_last = result.room_start - rc_bits_t'(set.unit_floor);
     end else begin
       result.room_start_last = result.room_start;
     end
@@ -374,9 +380,6 @@ module udc_rc
     // Steps of E at the first group of a line. With several columns that is B - Z(line) and the
     // group, and validation keeps B - Z(line) at X or more, so the step is positive and within a
     // chunk and a group. With one column it is the group alone.
-    line_bits = rc_bits_t'(set.chunk_size) << 3;
-    luma_floor = (rc_bits_t'(set.groups) << 3) - rc_bits_t'(set.groups);
-    unit_floor = (rc_bits_t'(extra_units) << 3) + (rc_bits_t'(extra_units) << 1);
     for (int comps = 0; comps < ChromaSets; comps++) begin
       first_tag              = '0;
       first_tag.line_first   = 1'b1;
@@ -384,12 +387,13 @@ module udc_rc
       first_tag.chroma_lines = 2'(comps);
       first_size             = rc_bits_t'(smax_at_qpmax(units_of(set.chroma, first_tag)));
       if (set.chroma == Chroma444) begin
-        line_floor = (rc_bits_t'(set.groups) << 4) + rc_bits_t'(set.groups);
+        line_floor = '0;
       end else begin
-        line_floor = luma_floor + (comps[0] ? unit_floor : '0) + (comps[1] ? unit_floor : '0);
+        line_floor = (comps[0] ? rc_bits_t'(set.unit_floor) : '0) +
+            (comps[1] ? rc_bits_t'(set.unit_floor) : '0);
       end
       if (set.multi_col) begin
-        result.line_step[comps] = IncW'(line_bits - line_floor + first_size);
+        result.line_step[comps] = IncW'(set.line_room - line_floor + first_size);
       end else begin
         result.line_step[comps] = IncW'(first_size);
       end
