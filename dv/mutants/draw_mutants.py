@@ -30,6 +30,9 @@ UNIT_OF = {
     "udc_pred.sv": "pred",
     "udc_pred_front.sv": "pred",
     "udc_pred_loop.sv": "pred",
+    "udc_pred_bp.sv": "bp",
+    "udc_ich.sv": "ich",
+    "udc_lbuf_lane.sv": "lbuf",
     "udc_lbuf.sv": "lbuf",
     "udc_smux.sv": "smux",
     "udc_smux_fifo.sv": "smux",
@@ -49,7 +52,7 @@ UNIT_OF = {
 }
 
 # Unit tests by unit, and the top-level test most likely to reach each other file
-UNIT_TEST = {"rc": "unit/rc", "pred": "unit/loop", "lbuf": "unit/loop", "smux": "unit/smux", "rbuf": "unit/smux"}
+UNIT_TEST = {"ich": "unit/ich", "bp": "unit/bp", "rc": "unit/rc", "pred": "unit/loop", "lbuf": "unit/loop", "smux": "unit/smux", "rbuf": "unit/smux"}
 FILE_TEST = {
     "udc_ec.sv": "random_1",
     "udc_ec_packer.sv": "random_1",
@@ -312,6 +315,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
     parser.add_argument("--count", type=int, default=30, help="rows of the first draw, half of each class")
     parser.add_argument("--add", type=int, default=0, help="rows to append to an existing table, half of each class")
+    parser.add_argument("--unit", action="append", default=[], help="draw added rows from this unit only")
     parser.add_argument("--print", action="store_true", help="print the pools and the draw, write nothing")
     args = parser.parse_args()
 
@@ -340,6 +344,8 @@ def main():
         for row in order[cls][start:]:
             if taken == per_class[cls]:
                 break
+            if args.unit and row["unit"] not in args.unit:
+                continue
             if (row["file"], row["line"]) in used:
                 continue
             rows.append(dict(row))
