@@ -25,6 +25,7 @@ module udc_rbuf
   localparam int BytePtrW = $clog2(RbufBits / 8) + 1;
   localparam int FillW = SliceBitsW - 3;
   localparam int DueW = SliceBitsW;  // due bytes not yet taken
+  localparam int TakeW = 4;
   localparam int PendW = SliceBitsW + 1;  // stream bytes written and not yet due, signed
   localparam int SpaceW = SliceBitsW + 4;  // signed bit balance of the stop rule
   localparam int BeatBits = 8 * OutBytes;
@@ -34,13 +35,13 @@ module udc_rbuf
   localparam int GroupBitsW = MaxSeW + 3;  // A x maxSe plus the rate
 
   // SCHEDULE
-  logic [RecPtrW-1:0] rec_tail;
-  logic [RecPtrW-1:0] rec_due;
-  logic [RecPtrW-1:0] rec_write;
-  logic [RecPtrW-1:0] rec_fetch;
-  logic               write_set_id;
-  logic               fetch_set_id;
-  logic [   ChunkW:0] due_inc;
+  logic [   RecPtrW-1:0] rec_tail;
+  logic [   RecPtrW-1:0] rec_due;
+  logic [   RecPtrW-1:0] rec_write;
+  logic [   RecPtrW-1:0] rec_fetch;
+  logic                  write_set_id;
+  logic                  fetch_set_id;
+  logic [SliceBitsW-3:0] due_inc;
 
   udc_rbuf_sched #(
       .RecDepth(RecDepth)
@@ -88,11 +89,16 @@ module udc_rbuf
   // DUE BYTES
   // due_avail counts bytes that are due and not yet taken; pending counts
   // stream bytes that are written and not yet due, fill included.
-  logic        [ DueW-1:0] due_avail_q;
-  logic signed [PendW-1:0] pending_q;
-  logic signed [PendW-1:0] pending_base;
-  logic signed [PendW-1:0] pending_next;
-  logic                    count_en;
+  logic        [      DueW-1:0] due_avail_q;
+  logic signed [     PendW-1:0] pending_q;
+  logic signed [     PendW-1:0] pending_base;
+  logic signed [     PendW-1:0] pending_next;
+  logic                         count_en;
+  logic        [      DueW-1:0] due_base;
+  logic        [       TakeW:0] due_low;  // low bits less the take, borrow on top
+  logic        [DueW-TakeW-1:0] due_high;
+  logic        [DueW-TakeW-1:0] due_high_less;
+  logic        [      DueW-1:0] due_avail_next;
 
   // A slice's last write brings its words and its fill, which together make
   // up the rest of the slice, so the count adds nothing then. The flag comes
@@ -102,12 +108,20 @@ module udc_rbuf
       pending_base + PendW'({smux_rbuf_count, 1'b0});
   assign count_en = (due_inc != '0) || (pkt_rbuf_take != '0) || (smux_rbuf_count != '0);
 
+  // The take arrives late in the cycle, so it is subtracted from the low bits
+  // only, and their borrow picks the upper bits or their decrement.
+  assign due_base = due_avail_q + DueW'(due_inc);
+  assign due_high = due_base[DueW-1:TakeW];
+  assign due_high_less = due_high - (DueW - TakeW)'(1);
+  assign due_low = {1'b0, due_base[TakeW-1:0]} - {1'b0, pkt_rbuf_take};
+  assign due_avail_next = {due_low[TakeW] ? due_high_less : due_high, due_low[TakeW-1:0]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       due_avail_q <= '0;
       pending_q   <= '0;
     end else if (count_en) begin
-      due_avail_q <= due_avail_q + DueW'(due_inc) - DueW'(pkt_rbuf_take);
+      due_avail_q <= due_avail_next;
       pending_q   <= pending_next;
     end
   end

@@ -5,18 +5,18 @@ module udc_rbuf_sched
     parameter  int RecDepth = 32,
     localparam int RecPtrW  = $clog2(RecDepth) + 1
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  udc_cfg_sets_t               cfg_sets,
-    input  logic                        pred_rbuf_slot_valid,
-    input  udc_gtag_t                   pred_rbuf_slot_tag,
-    input  logic          [RecPtrW-2:0] write_rec,
-    output logic                        write_set_id,
-    input  logic          [RecPtrW-2:0] fetch_rec,
-    output logic                        fetch_set_id,
-    output logic          [RecPtrW-1:0] rec_tail,
-    output logic          [RecPtrW-1:0] rec_due,
-    output logic          [   ChunkW:0] due_inc
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  udc_cfg_sets_t                  cfg_sets,
+    input  logic                           pred_rbuf_slot_valid,
+    input  udc_gtag_t                      pred_rbuf_slot_tag,
+    input  logic          [   RecPtrW-2:0] write_rec,
+    output logic                           write_set_id,
+    input  logic          [   RecPtrW-2:0] fetch_rec,
+    output logic                           fetch_set_id,
+    output logic          [   RecPtrW-1:0] rec_tail,
+    output logic          [   RecPtrW-1:0] rec_due,
+    output logic          [SliceBitsW-3:0] due_inc
 );
 
   localparam int SlotCountW = 16;  // wraps far beyond any slice's drain
@@ -226,7 +226,6 @@ module udc_rbuf_sched
   logic [SliceGroupW-1:0] target;
   logic [SliceGroupW-1:0] next_target;
   logic [SliceGroupW-1:0] target_q;
-  logic [SliceGroupW-1:0] next_target_q;
 
   // The records are picked with a one-hot copy of the index, which keeps the
   // index bits from driving every record mux through a deep buffer tree.
@@ -269,10 +268,10 @@ module udc_rbuf_sched
   );
 
   // RATE SEQUENCERS
-  // One sequencer serves the oldest slice and the spare one is restarted for
-  // the next slice ahead of time, so the hand-over costs no cycle. Each
-  // sequencer restarts at every line start, so a whole line can be added in
-  // one step when a slice catches up on slots it got while it waited.
+  // One sequencer serves the oldest slice and the spare one follows the due
+  // terms of the next slice while it waits, so the hand-over costs no cycle.
+  // Each sequencer restarts at every line start, so a whole line can be added
+  // in one step when a slice catches up on slots it got while it waited.
   localparam int Seqs = 2;
 
   logic                                   seq_sel_q;  // sequencer of the oldest slice
@@ -299,11 +298,10 @@ module udc_rbuf_sched
   logic [      FillW-1:0]                 line_base_q;  // bytes before the current line
   logic [      FillW-1:0]                 next_base;
   logic [ SliceBitsW-1:0]                 due_bits_q;
-  logic [       ChunkW:0]                 due_inc_q;
-  logic [       ChunkW:0]                 due_inc_next;
+  logic [        FillW:0]                 due_inc_q;
+  logic [        FillW:0]                 due_inc_next;
   logic [     ChunkW-1:0]                 head_inc;
-  logic [     ChunkW-1:0]                 lead_inc;
-  logic [ SliceBitsW-1:0]                 lead_bits;
+  logic [      FillW-1:0]                 lead_inc;
   logic [     RateQW+2:0]                 byte_carry;
   logic                                   head_init;
   logic                                   step_ok;
@@ -311,47 +309,58 @@ module udc_rbuf_sched
   logic                                   step_one;
   logic                                   head_pop;
   logic                                   lead_ok;
-  logic                                   lead_line;
-  logic                                   lead_one;
-  logic [     GroupW-1:0]                 lead_line_groups;
-  logic [     ChunkW-1:0]                 lead_chunk;
-  logic [     RateQW-1:0]                 lead_rate;
-  logic [SliceGroupW-1:0]                 lead_terms;
-  logic [SliceGroupW-1:0]                 lead_line_end;
   logic                                   due_en;
 
-  assign seq_group  = seq_groups[seq_sel_q];
-  assign seq_sum    = seq_sums[seq_sel_q];
-  assign seq_rate   = seq_rates[seq_sel_q];
-  assign head_init  = head_exists && !active_ready_q;
-  assign step_ok    = active_ready_q && head_exists && (done_terms_q < target_q);
-  assign step_line  = step_ok && (target_q >= line_end_q);
-  assign step_one   = step_ok && !step_line;
-  assign head_pop   = step_line && last_line_q;
-  assign next_base  = line_base_q + FillW'(set_q[head_set].chunk_size);
+  // SPARE DUE TERMS
+  logic [SliceGroupW-1:0]                 spare_terms_q;  // due terms of the next slice so far
+  logic [SliceGroupW-1:0]                 spare_line_end_q;
+  logic                                   spare_last_line_q;
+  logic [      FillW-1:0]                 spare_line_base_q;
+  logic [ SliceBitsW-1:0]                 spare_bits_q;
+  logic [SliceGroupW-1:0]                 next_line_groups;
+  logic [SliceGroupW-1:0]                 spare_next_end;
+  logic [      FillW-1:0]                 spare_next_base;
+  logic                                   spare_line_last;
+  logic                                   spare_step;
+  logic                                   spare_wrap;
+
+  assign seq_group = seq_groups[seq_sel_q];
+  assign seq_sum = seq_sums[seq_sel_q];
+  assign seq_rate = seq_rates[seq_sel_q];
+  assign head_init = head_exists && !active_ready_q;
+  assign step_ok = active_ready_q && head_exists && (done_terms_q < target_q);
+  assign step_line = step_ok && (target_q >= line_end_q);
+  assign step_one = step_ok && !step_line;
+  assign head_pop = step_line && last_line_q;
+  assign next_base = line_base_q + FillW'(set_q[head_set].chunk_size);
   assign byte_carry = (RateQW + 3)'(due_bits_q[2:0]) + (RateQW + 3)'(seq_rate);
 
+  // SPARE STEP
+  // While the oldest slice drains, the spare sequencer takes each term of the
+  // next slice in the cycle it falls due and sums its bits, so a set change to
+  // a smaller Drb costs no cycle at the hand-over. The last term is left to
+  // the steps of the oldest slice, because only they end a slice.
+  assign next_line_groups = SliceGroupW'(set_q[next_set].groups);
+  assign spare_next_end = spare_line_end_q + next_line_groups;
+  assign spare_next_base = spare_line_base_q + FillW'(set_q[next_set].chunk_size);
+  assign spare_line_last = (spare_terms_q + SliceGroupW'(1)) == spare_line_end_q;
+  assign spare_step = spare_ready_q && !head_pop && (spare_terms_q < next_target) &&
+      !(spare_last_line_q && spare_line_last);
+  assign spare_wrap = spare_step && spare_line_last;
+
   // LEAD STEP
-  // The slice after the oldest one takes its first step in the cycle the
-  // oldest one ends, from the spare sequencer and a target one cycle old, so
-  // bytes that are already due follow the last ones of the oldest slice
-  // without a gap. Slices have at least 8 lines, so this step never ends a
-  // slice.
-  assign lead_line_groups = set_q[next_set].groups;
-  assign lead_chunk = set_q[next_set].chunk_size;
-  assign lead_rate = seq_rates[!seq_sel_q];
-  assign lead_ok = head_pop && spare_ready_q && (next_target_q != '0);
-  assign lead_line = lead_ok && (next_target_q >= SliceGroupW'(lead_line_groups));
-  assign lead_one = lead_ok && !lead_line;
-  assign lead_terms = lead_line ? SliceGroupW'(lead_line_groups) : SliceGroupW'(lead_one);
-  assign lead_line_end = SliceGroupW'(lead_line_groups) << lead_line;
+  // The slice after the oldest one takes every term the spare has summed in
+  // the cycle the oldest one ends, so bytes that are already due follow the
+  // last ones of the oldest slice without a gap.
+  assign lead_ok = head_pop && spare_ready_q;
+  assign lead_inc = lead_ok ? FillW'(spare_bits_q >> 3) : '0;
 
   assign active_restart = head_init || step_line;
-  assign spare_restart  = next_exists && !spare_ready_q;
+  assign spare_restart = (next_exists && !spare_ready_q) || spare_wrap;
 
   for (genvar seq = 0; seq < Seqs; seq++) begin : gen_seq
     assign seq_restart[seq] = (seq_sel_q == 1'(seq)) ? active_restart : spare_restart;
-    assign seq_advance[seq] = (seq_sel_q == 1'(seq)) ? step_one : lead_one;
+    assign seq_advance[seq] = (seq_sel_q == 1'(seq)) ? step_one : spare_step;
     assign seq_cfg_set[seq] = (seq_sel_q == 1'(seq)) ? head_set : next_set;
 
     udc_rate_seq u_rate_seq (
@@ -379,20 +388,7 @@ module udc_rbuf_sched
     end
   end
 
-  always_comb begin
-    if (lead_line) begin
-      lead_inc  = lead_chunk;
-      lead_bits = SliceBitsW'({lead_chunk, 3'b000});
-    end else if (lead_one) begin
-      lead_inc  = ChunkW'(lead_rate >> 3);
-      lead_bits = SliceBitsW'(lead_rate);
-    end else begin
-      lead_inc  = '0;
-      lead_bits = '0;
-    end
-  end
-
-  assign due_inc_next = (ChunkW + 1)'(head_inc) + (ChunkW + 1)'(lead_inc);
+  assign due_inc_next = (FillW + 1)'(head_inc) + (FillW + 1)'(lead_inc);
 
   assign due_en = head_exists || (due_inc_q != '0);
 
@@ -404,7 +400,6 @@ module udc_rbuf_sched
       active_ready_q <= 1'b0;
       spare_ready_q  <= 1'b0;
       target_q       <= '0;
-      next_target_q  <= '0;
       done_terms_q   <= '0;
       line_end_q     <= '0;
       last_line_q    <= 1'b0;
@@ -420,17 +415,23 @@ module udc_rbuf_sched
         active_ready_q <= spare_ready_q || spare_restart;
         spare_ready_q <= 1'b0;
         target_q <= next_target;
-        next_target_q <= '0;
-        done_terms_q <= lead_terms;
-        line_end_q <= lead_line_end;
-        last_line_q <= lead_line_end == set_q[next_set].slice_groups;
-        line_base_q <= lead_line ? FillW'(lead_chunk) : '0;
-        due_bits_q <= lead_bits;
+        if (lead_ok) begin
+          done_terms_q <= spare_terms_q;
+          line_end_q   <= spare_line_end_q;
+          last_line_q  <= spare_last_line_q;
+          line_base_q  <= spare_line_base_q;
+          due_bits_q   <= spare_bits_q;
+        end else begin
+          done_terms_q <= '0;
+          line_end_q   <= next_line_groups;
+          last_line_q  <= next_line_groups == set_q[next_set].slice_groups;
+          line_base_q  <= '0;
+          due_bits_q   <= '0;
+        end
       end else begin
         active_ready_q <= head_exists;
         spare_ready_q  <= next_exists;
         target_q       <= target;
-        next_target_q  <= next_target;
         if (head_init) begin
           line_end_q  <= SliceGroupW'(head_line_groups);
           last_line_q <= SliceGroupW'(head_line_groups) == head_groups;
@@ -445,6 +446,33 @@ module udc_rbuf_sched
           done_terms_q <= done_terms_q + SliceGroupW'(1);
           due_bits_q   <= due_bits_q + SliceBitsW'(seq_rate);
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_terms_q     <= '0;
+      spare_line_end_q  <= '0;
+      spare_last_line_q <= 1'b0;
+      spare_line_base_q <= '0;
+      spare_bits_q      <= '0;
+    end else if (spare_restart || spare_step) begin
+      if (!spare_ready_q) begin
+        spare_terms_q     <= '0;
+        spare_line_end_q  <= next_line_groups;
+        spare_last_line_q <= next_line_groups == set_q[next_set].slice_groups;
+        spare_line_base_q <= '0;
+        spare_bits_q      <= '0;
+      end else if (spare_wrap) begin
+        spare_terms_q     <= spare_line_end_q;
+        spare_line_end_q  <= spare_next_end;
+        spare_last_line_q <= spare_next_end == set_q[next_set].slice_groups;
+        spare_line_base_q <= spare_next_base;
+        spare_bits_q      <= {spare_next_base, 3'b000};
+      end else begin
+        spare_terms_q <= spare_terms_q + SliceGroupW'(1);
+        spare_bits_q  <= spare_bits_q + SliceBitsW'(seq_rates[!seq_sel_q]);
       end
     end
   end

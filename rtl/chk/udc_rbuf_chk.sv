@@ -51,6 +51,11 @@ module udc_rbuf_chk
     input logic          [  SliceBitsW-1:0] head_line_bits,
     input logic                             seq_ready_q,
     input logic                             step_line,
+    input logic                             head_pop,
+    input logic          [ SliceGroupW-1:0] next_target,
+    input logic                             spare_ready_q,
+    input logic          [ SliceGroupW-1:0] spare_terms_q,
+    input logic                             spare_last_line_q,
     // fill
     input logic          [  SliceBitsW-5:0] slice_words_total,
     input logic          [  SliceBitsW-4:0] slice_bytes,
@@ -179,6 +184,16 @@ module udc_rbuf_chk
       step_line && (seq_group == head_line_groups - GroupW'(1)) |-> seq_sum == head_line_bits)
   else $error("rate sequence of a line does not add up to its chunk");
 
+  // The next slice starts with every term that was due for it a cycle
+  // earlier, as the oldest slice does at every step. Only its last line may
+  // be left to the following steps.
+  lead_covers_due_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      head_pop && spare_ready_q |-> (spare_terms_q == $past(
+      next_target
+  )) || spare_last_line_q)
+  else $error("next slice starts behind its due terms");
+
   // FILL
   words_fit_slice_a :
   assert property (@(posedge clk) disable iff (!checking)
@@ -243,6 +258,10 @@ module udc_rbuf_chk
   cover property (@(posedge clk) disable iff (!checking)
       step_line && (seq_group < head_line_groups - GroupW'(1)));
 
+  lead_terms_c :
+  cover property (@(posedge clk) disable iff (!checking)
+      head_pop && spare_ready_q && (spare_terms_q > SliceGroupW'(1)));
+
   stop_c :
   cover property (@(posedge clk) disable iff (!checking) rbuf_ife_stop);
 
@@ -293,6 +312,11 @@ bind udc_rbuf udc_rbuf_chk u_rbuf_chk (
     .head_line_bits      (u_sched.head_line_bits),
     .seq_ready_q         (u_sched.active_ready_q),
     .step_line           (u_sched.step_line),
+    .head_pop            (u_sched.head_pop),
+    .next_target         (u_sched.next_target),
+    .spare_ready_q       (u_sched.spare_ready_q),
+    .spare_terms_q       (u_sched.spare_terms_q),
+    .spare_last_line_q   (u_sched.spare_last_line_q),
     .slice_words_total   (u_store.slice_words_total),
     .slice_bytes         (u_store.slice_bytes),
     .fetch_go            (u_store.fetch_go),
