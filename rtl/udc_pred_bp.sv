@@ -15,11 +15,13 @@ module udc_pred_bp
 
   localparam int unsigned NumVectors = BpMaxVector - BpMinVector + 1;
   localparam int unsigned HistPix = BpMaxVector;
+  localparam int unsigned StepVectors = NumVectors / GroupPix;
+  localparam int unsigned GroupSamples = GroupPix * NumComp;
   localparam int unsigned DiffW = SampleW + 1;
-  localparam int unsigned SadW = SampleW + 4;  // nine samples
-  localparam int unsigned LaneWidth = 8;
-  localparam int unsigned MinLanes = 4;
-  localparam int unsigned CostSlots = LaneWidth * MinLanes;
+  // Component 0 is Y and has at most 12 bits, so the nine errors of a group stay below 2^16
+  // and an all-ones cost is above every real one.
+  localparam int unsigned LumaW = InSampleW;
+  localparam int unsigned SadW = SampleW + 3;
   localparam int unsigned TermW = SampleW + 2;
 
   typedef struct packed {
@@ -28,19 +30,52 @@ module udc_pred_bp
   } cost_t;
 
   typedef struct packed {
+    logic [SadW-1:0] sum;
+    logic [SadW-1:0] carry;
+  } redundant_t;
+
+  typedef struct packed {
     logic                 use_bp;
     logic [BpVectorW-1:0] code;
   } slot_t;
 
   // Lower cost wins, and the lower vector on a tie.
-  function automatic cost_t cost_min(input cost_t low, input cost_t high);
-    return (high.sad < low.sad) ? high : low;
+  function automatic cost_t cost_min(input cost_t x, input cost_t y);
+    return (y < x) ? y : x;
   endfunction
 
-  // carry bits of a 3:2 compressor, given the operands below their top bit
-  function automatic logic [SadW-2:0] majority(input logic [SadW-2:0] x, input logic [SadW-2:0] y,
-                                               input logic [SadW-2:0] z);
-    return (x & y) | (x & z) | (y & z);
+  // 3:2 compressor whose carry word takes a spare bit at its bottom
+  function automatic redundant_t compress(input logic [SadW-1:0] x, input logic [SadW-1:0] y,
+                                          input logic [SadW-1:0] z, input logic spare);
+    redundant_t out;
+    out.sum = x ^ y ^ z;
+    out.carry = {
+      (x[SadW-2:0] & y[SadW-2:0]) | (x[SadW-2:0] & z[SadW-2:0]) | (y[SadW-2:0] & z[SadW-2:0]), spare
+    };
+    return out;
+  endfunction
+
+  // Absolute differences enter as ones' complements, and their sign bits fill the spare
+  // carry bits, so the nine-term sum needs a single carry-propagate adder.
+  function automatic logic [SadW-1:0] abs_sum(input logic [GroupSamples-1:0][SampleW-1:0] ones,
+                                              input logic [GroupSamples-1:0] sign);
+    redundant_t first_a;
+    redundant_t first_b;
+    redundant_t first_c;
+    redundant_t second_a;
+    redundant_t second_b;
+    redundant_t third;
+    redundant_t fourth;
+    redundant_t fifth;
+    first_a = compress(SadW'(ones[0]), SadW'(ones[1]), SadW'(ones[2]), sign[0]);
+    first_b = compress(SadW'(ones[3]), SadW'(ones[4]), SadW'(ones[5]), sign[1]);
+    first_c = compress(SadW'(ones[6]), SadW'(ones[7]), SadW'(ones[8]), sign[2]);
+    second_a = compress(first_a.sum, first_a.carry, first_b.sum, sign[3]);
+    second_b = compress(first_b.carry, first_c.sum, first_c.carry, sign[4]);
+    third = compress(second_a.sum, second_a.carry, second_b.sum, sign[5]);
+    fourth = compress(third.sum, third.carry, second_b.carry, sign[6]);
+    fifth = compress(fourth.sum, fourth.carry, SadW'(sign[7]), sign[8]);
+    return fifth.sum + fifth.carry;
   endfunction
 
   // ARRIVAL
@@ -53,7 +88,6 @@ module udc_pred_bp
   logic       [NumVectors-1:0] allowed_q1;
   logic                        first_line_q1;
   logic                        parity_q1;
-  logic       [  GroupPix-1:0] phase_q;
 
   assign cfg_d1 = cfg_sets[ife_bp_group.tag.set_id];
   assign considered_d1 = cfg_d1.bp_en && (cfg_d1.chroma == Chroma444) &&
@@ -66,14 +100,6 @@ module udc_pred_bp
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_q <= '0;
-    end else if (ife_bp_group_valid || (phase_q != '0)) begin
-      phase_q <= ife_bp_group_valid ? GroupPix'(1) : (phase_q << 1);
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (ife_bp_group_valid) begin
       pix_q1        <= ife_bp_group.pix;
@@ -83,229 +109,235 @@ module udc_pred_bp
     end
   end
 
-  // SOURCE HISTORY AND VECTOR COSTS
-  // One pixel of the group is pushed per cycle, so hist_q[e] is the source e + 1 places left
-  // of the pixel in hand and vector v compares with hist_q[v - 1].
-  udc_pixel_t                            push_q;
-  udc_pixel_t [   HistPix-1:0]           hist_q;
-  logic       [NumVectors-1:0][SadW-1:0] acc_d;
-  logic       [NumVectors-1:0][SadW-1:0] acc_q;
-
-  always_ff @(posedge clk) begin
-    if (ife_bp_group_valid) begin
-      push_q <= ife_bp_group.pix[0];
-    end else if (phase_q[0]) begin
-      push_q <= pix_q1[1];
-    end else if (phase_q[1]) begin
-      push_q <= pix_q1[2];
-    end
-  end
-
-  // Absolute differences enter a carry-save sum as ones' complements, and their sign bits
-  // fill the free low carry bits and the carry input of the final adder.
-  always_comb begin
-    for (int v = 0; v < NumVectors; v++) begin
-      logic [NumComp-1:0][SampleW-1:0] ones;
-      logic [NumComp-1:0]              sign;
-      logic [   SadW-1:0]              base;
-      logic [   SadW-1:0]              sum_first;
-      logic [   SadW-1:0]              carry_first;
-      logic [   SadW-1:0]              sum_second;
-      logic [   SadW-1:0]              carry_second;
-      for (int c = 0; c < NumComp; c++) begin
-        logic [DiffW-1:0] diff;
-        diff    = DiffW'(push_q[c]) - DiffW'(hist_q[v+BpMinVector-1][c]);
-        sign[c] = diff[DiffW-1];
-        ones[c] = diff[SampleW-1:0] ^ {SampleW{sign[c]}};
-      end
-      base = phase_q[0] ? '0 : acc_q[v];
-      sum_first = base ^ SadW'(ones[0]) ^ SadW'(ones[1]);
-      carry_first = {majority(base[SadW-2:0], (SadW - 1)'(ones[0]), (SadW - 1)'(ones[1])), sign[0]};
-      sum_second = sum_first ^ carry_first ^ SadW'(ones[2]);
-      carry_second = {
-        majority(sum_first[SadW-2:0], carry_first[SadW-2:0], (SadW - 1)'(ones[2])), sign[1]
-      };
-      acc_d[v] = sum_second + carry_second + SadW'(sign[2]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (phase_q != '0) begin
-      hist_q <= {hist_q[HistPix-2:0], push_q};
-      acc_q  <= acc_d;
-    end
-  end
-
-  // MAP COST: LEFT AND LINE ABOVE
-  // The left neighbour x(i - 1) is the newest history pixel before pixel 0 is pushed. For
-  // pixel j, b is window entry j + 2 and cc is entry j + 1.
-  udc_pixel_t                                        left_q2;
-  udc_pixel_t [GroupPix-1:0]                         above_d3;
-  udc_pixel_t [GroupPix-1:0]                         corner_d3;
-  udc_pixel_t [GroupPix-1:0]                         above_q3;
-  udc_pixel_t [GroupPix-1:0]                         corner_q3;
-  logic       [GroupPix-1:0][NumComp-1:0][TermW-1:0] diff_above_q3;
-  logic       [GroupPix-1:0][NumComp-1:0][TermW-1:0] diff_grad_q3;
-  logic       [GroupPix-1:0][NumComp-1:0]            corner_gt_q3;
-  logic       [GroupPix-1:0][NumComp-1:0]            corner_lt_q3;
-
-  always_ff @(posedge clk) begin
-    if (phase_q[0]) begin
-      left_q2 <= hist_q[0];
-    end
-  end
-
-  always_comb begin
-    for (int j = 0; j < GroupPix; j++) begin
-      above_d3[j]  = lbuf_bp_above[j+2];
-      corner_d3[j] = lbuf_bp_above[j+1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lbuf_bp_above_valid) begin
-      above_q3  <= above_d3;
-      corner_q3 <= corner_d3;
-      for (int j = 0; j < GroupPix; j++) begin
-        for (int c = 0; c < NumComp; c++) begin
-          diff_above_q3[j][c] <= TermW'(pix_q1[j][c]) - TermW'(above_d3[j][c]);
-          diff_grad_q3[j][c]  <= TermW'(pix_q1[j][c]) + TermW'(corner_d3[j][c]) -
-              TermW'(above_d3[j][c]);
-          corner_gt_q3[j][c] <= corner_d3[j][c] > above_d3[j][c];
-          corner_lt_q3[j][c] <= corner_d3[j][c] < above_d3[j][c];
-        end
-      end
-    end
-  end
-
-  // MAP COST: RESIDUALS
-  // x - P is x - a, x - b or x - b + cc - a, as in the loop, and fits 13 bits and a sign.
-  logic [GroupPix-1:0][NumComp-1:0][SampleW-1:0] map_ones_d4;
-  logic [GroupPix-1:0][NumComp-1:0]              map_sign_d4;
-
-  always_comb begin
-    for (int j = 0; j < GroupPix; j++) begin
-      for (int c = 0; c < NumComp; c++) begin
-        logic [SampleW-1:0] a;
-        logic [  TermW-1:0] resid;
-        logic               a_gt_b;
-        logic               a_lt_b;
-        logic               pick_left;
-        logic               pick_above;
-        a = left_q2[c];
-        a_gt_b = a > above_q3[j][c];
-        a_lt_b = a < above_q3[j][c];
-        pick_left = first_line_q1 || (corner_gt_q3[j][c] && !a_gt_b) ||
-            (corner_lt_q3[j][c] && !a_lt_b);
-        pick_above = ((corner_q3[j][c] > a) && a_gt_b) || ((corner_q3[j][c] < a) && a_lt_b);
-        if (pick_left) begin
-          resid = TermW'(pix_q1[j][c]) - TermW'(a);
-        end else if (pick_above) begin
-          resid = diff_above_q3[j][c];
-        end else begin
-          resid = diff_grad_q3[j][c] - TermW'(a);
-        end
-        map_sign_d4[j][c] = resid[TermW-1];
-        map_ones_d4[j][c] = resid[SampleW-1:0] ^ {SampleW{resid[TermW-1]}};
-      end
-    end
-  end
-
-  logic                                            done_q4;
-  logic [  GroupPix-1:0][NumComp-1:0][SampleW-1:0] map_ones_q4;
-  logic [  GroupPix-1:0][NumComp-1:0]              map_sign_q4;
-  logic [NumVectors-1:0]                           allowed_q4;
-  logic                                            parity_q4;
+  // STEP CONTROL
+  // A group takes three steps of ten vectors each. A group that arrives early, which only
+  // happens after the short last group of a line, restarts the steps, because the costs of
+  // a last group are never used.
+  logic [GroupPix-1:0] step_q;
+  logic [GroupPix-1:0] min_step_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_q4 <= 1'b0;
-    end else if (phase_q[GroupPix-1] || done_q4) begin
-      done_q4 <= phase_q[GroupPix-1];
+      step_q <= '0;
+    end else if (ife_bp_group_valid || (step_q != '0)) begin
+      step_q <= ife_bp_group_valid ? GroupPix'(1) : (step_q << 1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_step_q <= '0;
+    end else if ((step_q != '0) || (min_step_q != '0)) begin
+      min_step_q <= step_q;
+    end
+  end
+
+  // SOURCE HISTORY
+  // One pixel of the group is pushed per step, so at step s hist_q[e] is the source e + 1 - s
+  // places left of the group.
+  udc_pixel_t               push_d1;
+  udc_pixel_t [HistPix-1:0] hist_q;
+
+  always_comb begin
+    push_d1 = '0;
+    for (int s = 0; s < GroupPix; s++) begin
+      if (step_q[s]) begin
+        push_d1 = push_d1 | pix_q1[s];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q[GroupPix-1]) begin
+    if (step_q != '0) begin
+      hist_q <= {hist_q[HistPix-2:0], push_d1};
+    end
+  end
+
+  // VECTOR COSTS
+  // Slot m takes vector 5 + 3m - s at step s, so that pixel j always compares with
+  // hist_q[4 + 3m - j] and the history needs no select.
+  logic [StepVectors-1:0]           step_allowed_d2;
+  logic [StepVectors-1:0][SadW-1:0] sum_d2;
+  logic [StepVectors-1:0]           step_allowed_q2;
+  logic [StepVectors-1:0][SadW-1:0] sum_q2;
+
+  always_comb begin
+    step_allowed_d2 = '0;
+    for (int m = 0; m < StepVectors; m++) begin
+      for (int s = 0; s < GroupPix; s++) begin
+        if (step_q[s]) begin
+          step_allowed_d2[m] = allowed_q1[GroupPix*m+GroupPix-1-s];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < StepVectors; m++) begin
+      logic [GroupSamples-1:0][SampleW-1:0] ones;
+      logic [GroupSamples-1:0]              sign;
+      for (int j = 0; j < GroupPix; j++) begin
+        udc_pixel_t           reference;
+        logic       [LumaW:0] luma_diff;
+        reference = hist_q[GroupPix*m+BpMinVector+GroupPix-2-j];
+        luma_diff = {1'b0, pix_q1[j][0][LumaW-1:0]} - {1'b0, reference[0][LumaW-1:0]};
+        sign[NumComp*j] = luma_diff[LumaW];
+        ones[NumComp*j] = SampleW'(luma_diff[LumaW-1:0] ^ {LumaW{luma_diff[LumaW]}});
+        for (int c = 1; c < NumComp; c++) begin
+          logic [DiffW-1:0] diff;
+          diff = DiffW'(pix_q1[j][c]) - DiffW'(reference[c]);
+          sign[NumComp*j+c] = diff[DiffW-1];
+          ones[NumComp*j+c] = diff[SampleW-1:0] ^ {SampleW{diff[DiffW-1]}};
+        end
+      end
+      sum_d2[m] = abs_sum(ones, sign);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_q != '0) begin
+      step_allowed_q2 <= step_allowed_d2;
+      sum_q2          <= sum_d2;
+    end
+  end
+
+  // RUNNING MINIMUM
+  // Steps interleave the vectors, so costs are ordered by cost and then by vector. Two
+  // candidates are kept instead of one, which saves a comparator level per step, and the
+  // decision picks between them.
+  localparam int unsigned Candidates = 2;
+  localparam int unsigned TreeCosts = StepVectors + Candidates;
+
+  cost_t [ TreeCosts-1:0] cost_d3;
+  cost_t [Candidates-1:0] cand_d3;
+  cost_t [Candidates-1:0] cand_q3;
+
+  // A vector that reaches outside the line costs more than any real SAD.
+  always_comb begin
+    for (int k = 0; k < Candidates; k++) begin
+      cost_d3[k] = min_step_q[0] ? '1 : cand_q3[k];
+    end
+    for (int m = 0; m < StepVectors; m++) begin
+      cost_d3[Candidates+m].sad  = sum_q2[m] | {SadW{!step_allowed_q2[m]}};
+      cost_d3[Candidates+m].code = '0;
+      for (int s = 0; s < GroupPix; s++) begin
+        if (min_step_q[s]) begin
+          cost_d3[Candidates+m].code = BpVectorW'(GroupPix * m + GroupPix - 1 - s);
+        end
+      end
+    end
+  end
+
+  // tree of twelve down to two
+  always_comb begin
+    cost_t [TreeCosts/2-1:0] pair;
+    cost_t [TreeCosts/4-1:0] quad;
+    for (int p = 0; p < TreeCosts / 2; p++) begin
+      pair[p] = cost_min(cost_d3[2*p], cost_d3[2*p+1]);
+    end
+    quad[0]    = cost_min(pair[0], pair[1]);
+    quad[1]    = cost_min(pair[2], pair[3]);
+    quad[2]    = cost_min(pair[4], pair[5]);
+    cand_d3[0] = cost_min(quad[0], quad[1]);
+    cand_d3[1] = quad[2];
+  end
+
+  always_ff @(posedge clk) begin
+    if (min_step_q != '0) begin
+      cand_q3 <= cand_d3;
+    end
+  end
+
+  // MAP COST
+  // The window is registered as it arrives and used at the last step, when the left neighbour
+  // x(i - 1) is hist_q[2]. For pixel j, b is window entry j + 2 and cc is entry j + 1. x - P is
+  // x - a, x - b or x - b + cc - a, as in the loop, and fits 13 bits and a sign.
+  udc_pixel_t [      GroupPix:0]              window_q3;
+  logic       [GroupSamples-1:0][SampleW-1:0] map_ones_d4;
+  logic       [GroupSamples-1:0]              map_sign_d4;
+  logic       [GroupSamples-1:0][SampleW-1:0] map_ones_q4;
+  logic       [GroupSamples-1:0]              map_sign_q4;
+  logic       [        SadW-1:0]              map_sad_q5;
+  logic                                       parity_q4;
+
+  always_ff @(posedge clk) begin
+    if (lbuf_bp_above_valid) begin
+      window_q3 <= lbuf_bp_above[GroupPix+1:1];
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < GroupPix; j++) begin
+      for (int c = 0; c < NumComp; c++) begin
+        logic       [SampleW-1:0] x;
+        logic       [SampleW-1:0] a;
+        logic       [SampleW-1:0] b;
+        logic       [SampleW-1:0] corner;
+        logic       [  TermW-1:0] resid;
+        redundant_t               grad_first;
+        redundant_t               grad_second;
+        logic       [  TermW-1:0] grad;
+        logic                     a_gt_b;
+        logic                     a_lt_b;
+        logic                     pick_left;
+        logic                     pick_above;
+        x = pix_q1[j][c];
+        a = hist_q[2][c];
+        b = window_q3[j+1][c];
+        corner = window_q3[j][c];
+
+        // x + cc - b - a in carry-save form, the two ones of the negations in spare bits
+        grad_first = compress(SadW'(x), SadW'(corner), ~SadW'(b), 1'b1);
+        grad_second = compress(grad_first.sum, grad_first.carry, ~SadW'(a), 1'b1);
+        grad = TermW'(grad_second.sum) + TermW'(grad_second.carry);
+
+        a_gt_b = a > b;
+        a_lt_b = a < b;
+        pick_left = first_line_q1 || ((corner > b) && !a_gt_b) || ((corner < b) && !a_lt_b);
+        pick_above = ((corner > a) && a_gt_b) || ((corner < a) && a_lt_b);
+        if (pick_left) begin
+          resid = TermW'(x) - TermW'(a);
+        end else if (pick_above) begin
+          resid = TermW'(x) - TermW'(b);
+        end else begin
+          resid = grad;
+        end
+        map_sign_d4[NumComp*j+c] = resid[TermW-1];
+        map_ones_d4[NumComp*j+c] = resid[SampleW-1:0] ^ {SampleW{resid[TermW-1]}};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_q[GroupPix-1]) begin
       map_ones_q4 <= map_ones_d4;
       map_sign_q4 <= map_sign_d4;
-      allowed_q4  <= allowed_q1;
       parity_q4   <= parity_q1;
     end
   end
 
-  // FIRST MINIMUM STAGE AND MAP SUM
-  // A vector that reaches outside the line costs more than any real SAD.
-  cost_t [CostSlots-1:0] cost_d5;
-  cost_t [ MinLanes-1:0] lane_d5;
-  logic  [     SadW-1:0] map_sad_d5;
-
-  always_comb begin
-    for (int v = 0; v < CostSlots; v++) begin
-      cost_d5[v].sad  = '1;
-      cost_d5[v].code = BpVectorW'(v);
-      if (v < NumVectors) begin
-        cost_d5[v].sad = allowed_q4[v] ? acc_q[v] : '1;
-      end
-    end
-  end
-
-  // tree of eight in each lane
-  always_comb begin
-    for (int l = 0; l < MinLanes; l++) begin
-      cost_t [3:0] pair;
-      cost_t [1:0] quad;
-      for (int p = 0; p < 4; p++) begin
-        pair[p] = cost_min(cost_d5[LaneWidth*l+2*p], cost_d5[LaneWidth*l+2*p+1]);
-      end
-      quad[0]    = cost_min(pair[0], pair[1]);
-      quad[1]    = cost_min(pair[2], pair[3]);
-      lane_d5[l] = cost_min(quad[0], quad[1]);
-    end
-  end
-
-  // adder tree over the nine errors and their sign bits
-  always_comb begin
-    logic [GroupPix-1:0][SadW-1:0] pixel_sum;
-    logic [  ShiftW-1:0]           sign_count;
-    sign_count = '0;
-    for (int j = 0; j < GroupPix; j++) begin
-      pixel_sum[j] = SadW'(map_ones_q4[j][0]) + SadW'(map_ones_q4[j][1]) + SadW'(map_ones_q4[j][2]);
-      for (int c = 0; c < NumComp; c++) begin
-        sign_count = sign_count + ShiftW'(map_sign_q4[j][c]);
-      end
-    end
-    map_sad_d5 = (pixel_sum[0] + pixel_sum[1]) + (pixel_sum[2] + SadW'(sign_count));
-  end
-
-  logic                 done_q5;
-  cost_t [MinLanes-1:0] lane_q5;
-  logic  [    SadW-1:0] map_sad_q5;
-  logic                 parity_q5;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_q5 <= 1'b0;
-    end else if (done_q4 || done_q5) begin
-      done_q5 <= done_q4;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (done_q4) begin
-      lane_q5    <= lane_d5;
-      map_sad_q5 <= map_sad_d5;
-      parity_q5  <= parity_q4;
+    if (min_step_q[GroupPix-1]) begin
+      map_sad_q5 <= abs_sum(map_ones_q4, map_sign_q4);
     end
   end
 
   // DECISION
+  logic  done_q5;
   cost_t best_d6;
   slot_t slot_write_d6;
 
-  assign best_d6 = cost_min(cost_min(lane_q5[0], lane_q5[1]), cost_min(lane_q5[2], lane_q5[3]));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q5 <= 1'b0;
+    end else if (min_step_q[GroupPix-1] || done_q5) begin
+      done_q5 <= min_step_q[GroupPix-1];
+    end
+  end
+
+  assign best_d6              = cost_min(cand_q3[0], cand_q3[1]);
   assign slot_write_d6.use_bp = best_d6.sad < map_sad_q5;
-  assign slot_write_d6.code = best_d6.code;
+  assign slot_write_d6.code   = best_d6.code;
 
   // Decisions wait by group parity for the group two later in the line.
   slot_t [1:0] slot_q;
@@ -314,7 +346,7 @@ module udc_pred_bp
     if (!rst_n) begin
       slot_q <= '0;
     end else if (done_q5) begin
-      slot_q[parity_q5] <= slot_write_d6;
+      slot_q[parity_q4] <= slot_write_d6;
     end
   end
 
