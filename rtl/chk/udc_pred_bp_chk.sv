@@ -41,9 +41,10 @@ module udc_pred_bp_chk
   // SOURCE AND WINDOWS OF THE LINE
   // The reference keeps the real source pixels by position and every group's window by
   // group number, and decides from them with the costs written out as sums.
-  udc_pixel_t                               source_q       [MaxSliceWidth];
-  udc_pixel_t [AboveWindow-1:0]             window_q       [    MaxGroups];
+  udc_pixel_t                               source_q            [MaxSliceWidth];
+  udc_pixel_t [AboveWindow-1:0]             window_q            [    MaxGroups];
   logic       [LbufLatency-1:0][GroupW-1:0] window_group_q;
+  logic       [LbufLatency-1:0]             window_first_line_q;
 
   always_ff @(posedge clk) begin
     if (ife_bp_group_valid) begin
@@ -54,6 +55,7 @@ module udc_pred_bp_chk
       end
     end
     window_group_q <= {window_group_q[LbufLatency-2:0], ife_bp_group.tag.group};
+    window_first_line_q <= {window_first_line_q[LbufLatency-2:0], ife_bp_group.tag.first_line};
     if (lbuf_bp_above_valid) begin
       window_q[window_group_q[LbufLatency-1]] <= lbuf_bp_above;
     end
@@ -152,6 +154,33 @@ module udc_pred_bp_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     ife_bp_group_valid && !ife_bp_group.tag.line_last |=> !ife_bp_group_valid [* 2])
   else $error("two groups of one line less than three cycles apart");
+
+  // SAMPLE RANGE
+  // The unit sums costs in 16 bits, which is exact only while component 0 has at most 12 bits.
+  // The window of a first line is not used.
+  logic source_luma_fits;
+  logic window_luma_fits;
+
+  always_comb begin
+    source_luma_fits = 1'b1;
+    for (int j = 0; j < GroupPix; j++) begin
+      source_luma_fits &= ife_bp_group.pix[j][0][SampleW-1:InSampleW] == '0;
+    end
+    window_luma_fits = 1'b1;
+    for (int d = 0; d < AboveWindow; d++) begin
+      window_luma_fits &= lbuf_bp_above[d][0][SampleW-1:InSampleW] == '0;
+    end
+  end
+
+  source_luma_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ife_bp_group_valid |-> source_luma_fits)
+  else $error("source component 0 wider than %0d bits", InSampleW);
+
+  window_luma_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    lbuf_bp_above_valid && !window_first_line_q[LbufLatency-1] |-> window_luma_fits)
+  else $error("line-above component 0 wider than %0d bits", InSampleW);
 
   // DECISION
   vector_range_a :
