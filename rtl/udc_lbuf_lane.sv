@@ -95,8 +95,9 @@ module udc_lbuf_lane
   end
 
   // WRITER: WORD ASSEMBLY
-  // Words hold four line positions. A group ends at most one word. A luma line always ends
-  // on a word, and the last unit of a chroma line closes its word.
+  // Words hold four line positions, and a group finishes at most one word inside a line. A
+  // luma line always ends on a word, but the last unit of a chroma line of 12n + 6 samples
+  // starts in the last slot of a word and spills into the next, which it also ends.
   word_t                  assembly_q;
   word_t                  assembly_d;
   word_t                  merged_d;
@@ -110,11 +111,19 @@ module udc_lbuf_lane
   word_t                  wb_data_q;
   logic  [ WordAddrW-1:0] wb_word_q;
   logic  [  LineSeqW-1:0] wb_line_q;
+  logic                   write_spill_d;
+  logic                   spill_start_d;
+  logic                   spill_q1;
+  logic                   spill_q2;
+  logic                   spill_go_d;
+  logic                   wb_spill_q;
 
   assign write_offset_d = wr_pos[SlotW-1:0];
   assign write_word_d   = WordAddrW'(wr_pos >> SlotW);
+  assign write_spill_d  = (int'(write_offset_d) + int'(wr_last)) >= WordPix;
   assign write_done_d   = wr_line_last || ((int'(write_offset_d) + int'(wr_last)) >= WordPix - 1);
   assign writer_line_d  = wr_line_first ? writer_line_q + LineSeqW'(1) : writer_line_q;
+  assign spill_start_d  = wr_valid && wr_line_last && write_spill_d;
 
   // real samples only
   always_comb begin
@@ -144,23 +153,46 @@ module udc_lbuf_lane
     if (!rst_n) begin
       writer_line_q <= '0;
       writer_done_q <= '0;
-    end else if (wr_valid) begin
-      writer_line_q <= writer_line_d;
-      if (write_done_d) begin
+    end else if (wr_valid || wb_spill_q) begin
+      if (wr_valid) begin
+        writer_line_q <= writer_line_d;
+      end
+      if (wr_valid && write_done_d) begin
         writer_done_q <= WordCountW'(write_word_d) + WordCountW'(1);
-      end else if (wr_line_first) begin
+      end else if (wr_valid && wr_line_first) begin
         writer_done_q <= '0;
+      end else if (!wr_valid) begin
+        writer_done_q <= writer_done_q + WordCountW'(1);
       end
     end
   end
+
+  // SPILLED WORD
+  // The spilled word waits in the assembly register and is written two cycles after the
+  // word before it, because write-backs must not come in consecutive cycles. Within a slice
+  // the next write to the lane is at least four cycles away. A write that comes earlier
+  // starts a new slice, which never reads this line, so the spilled word is dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_q1 <= 1'b0;
+      spill_q2 <= 1'b0;
+    end else if (spill_start_d || spill_q1 || spill_q2) begin
+      spill_q1 <= spill_start_d;
+      spill_q2 <= spill_q1 && !wr_valid;
+    end
+  end
+
+  assign spill_go_d = spill_q2 && !wr_valid;
 
   // WRITE-BACK
   // A finished word is written in the next cycle, and it takes the port before a read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_valid_q <= 1'b0;
-    end else if (wr_valid || wb_valid_q) begin
-      wb_valid_q <= wr_valid && write_done_d;
+      wb_spill_q <= 1'b0;
+    end else if (wr_valid || wb_valid_q || spill_go_d) begin
+      wb_valid_q <= (wr_valid && write_done_d) || spill_go_d;
+      wb_spill_q <= spill_go_d;
     end
   end
 
@@ -169,6 +201,9 @@ module udc_lbuf_lane
       wb_data_q <= merged_d;
       wb_word_q <= write_word_d;
       wb_line_q <= writer_line_d;
+    end else if (spill_go_d) begin
+      wb_data_q <= assembly_q;
+      wb_word_q <= wb_word_q + WordAddrW'(1);
     end
   end
 
@@ -210,8 +245,10 @@ module udc_lbuf_lane
   // A subsampled chroma lane fetches the word being assembled as soon as the writer is on it,
   // and every later write to that word also updates its queue entry. A chroma window reaches
   // a word further past its own unit than a luma window does, so waiting for the word to be
-  // finished would miss the write-back deadline of short lines.
+  // finished would miss the write-back deadline of short lines. A spilled word is never
+  // taken early, because no later write of its line would complete the queue entry.
   assign fetch_partial_d = early_fetch && !slice_start && reader_space_d && !partial_q &&
+      !spill_q1 && !spill_q2 && !wb_spill_q &&
       (reader_lag_d == '0) && (writer_done_q == WordCountW'(reader_word_q)) &&
       (writer_done_q < reader_words_q);
   assign partial_write = wr_valid && (partial_q || fetch_partial_q) &&

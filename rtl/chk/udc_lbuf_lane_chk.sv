@@ -17,6 +17,9 @@ module udc_lbuf_lane_chk
     input logic                                  group_first_line,
     input logic                                  wr_valid,
     input logic                                  wr_first_line,
+    input logic                                  wr_line_first,
+    input logic                                  spill_q1,
+    input logic                                  spill_q2,
     input logic                                  window_valid_q1,
     input logic [AboveWindow-1:0][WindowPix-1:0] window_pick_q1,
     input logic [QueueCountW-1:0]                queue_count_q,
@@ -105,6 +108,12 @@ module udc_lbuf_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) wb_valid_q |=> !wb_valid_q)
   else $error("two words finished in consecutive cycles");
 
+  // A spilled word is dropped only for a new slice, which never reads the line it ends.
+  spill_drop_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    (spill_q1 || spill_q2) && wr_valid |-> wr_line_first && wr_first_line)
+  else $error("write inside a slice before the spilled word of the line above was stored");
+
   // LINE RAM ORDER
   // Each RAM word records the line that wrote it and whether that content has been
   // fetched. A read must find the line it fetches, and a write may replace a word only
@@ -164,6 +173,9 @@ module udc_lbuf_lane_chk
 
   forward_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) fetch_forward_d);
+
+  spill_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) spill_q2);
 
   full_queue_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
