@@ -104,6 +104,9 @@ not carry its component, so it holds the nearest earlier line that did. A
 chroma window reaches further ahead than a luma window, so a chroma lane also
 fetches the word still being written and keeps it current as writes arrive,
 which keeps short lines within the write-back deadline.
+When a chroma line is ``12n + 6`` samples long, its last unit spills two
+samples into a word of their own, which is written two cycles after the word
+before it, so no two write-backs fall in consecutive cycles.
 
 Predictor and rate controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
