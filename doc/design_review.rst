@@ -63,9 +63,8 @@ Plan review
      - high
      - Power-of-two steps, the line-above and source terms combined before
        the loop, size from a prefix rule, the loop synthesized alone first.
-     - ``make synth TOP=udc_pred_loop`` (+619 ps) and
-       ``make synth TOP=udc_slice_core`` (+0.8 ps), slow corner, no wire
-       delay
+     - ``make synth TOP=udc_pred_loop`` (+606 ps), slow corner, no wire
+       delay; the slice core figure is in the README
    * - R7
      - With fewer than four columns the deal buffer filled to its physical
        size and pixels waited longer than the latency limit.
@@ -81,8 +80,8 @@ Plan review
      - medium
      - 16-bit mux words and a 5-bit minimum unit length give ``M`` of 13 to
        22 groups, and L = 16 validates (8-bit, m = 1, 8 bpp with BP off).
-     - ``cfg_validation``, ``latency_l16``; the formal proofs at L = 16 are
-       not written
+     - ``cfg_validation``, ``latency_l16``, ``latency_tools`` (L = 16 with
+       ICH); the formal proofs at L = 16 are not written
    * - R9
      - At L = 1,024 and 8 bpp a line is 23.95 bits per group, so a whole
        number per slot drifted between model and design.
@@ -95,8 +94,11 @@ Plan review
        carries no Cr.
      - high
      - A chroma component's line above is the nearest earlier line that
-       carried it, and the line store merges fields on write-back.
-     - not yet covered: 4:2:0 is not built (rejected with code 11)
+       carried it. The line store keeps one lane per component and writes
+       only the components a group codes, so a 4:2:0 lane holds the last
+       line that carried its component.
+     - ``chroma_420``, ``slice_first_groups_subsampled``,
+       ``latency_sweep_420``, ``unit/loop`` (``loop_ycc420``)
    * - R11
      - A write after a valid commit, or during derivation, could change the
        set a start of frame takes.
@@ -138,7 +140,8 @@ Second review of the plan
      - high
      - 4:2:0 carries the line's chroma in substream 1 with a 10-bit minimum
        unit, and substream 2 is unused.
-     - not yet covered: 4:2:0 is not built (rejected with code 11)
+     - ``chroma_420``, ``corpus_subsampled``, ``latency_sweep_420`` (one D
+       and one timeline), ``random_formats_1`` to ``random_formats_4``
    * - S4
      - Blanking between lines stops the drain, so a bit could wait through
        two gaps and miss its deadline.
@@ -207,3 +210,47 @@ specification. Each changed the specification as stated.
      - low
      - ``Bint = 8 x ceil((m - 1) x chunk_size / m)``.
      - ``cfg_derive_sweep`` (value), ``backpressure_long``
+   * - B7
+     - Group 0 of a slice could spend only ``r(0)`` bits because
+       ``C(n) <= R(n)``, and the guard had to fit three midpoint-size groups,
+       so every slice started near QP 16 and the clean corpus frames lost
+       most of their PSNR in their first ten groups.
+     - medium
+     - A slice-start rate credit ``J`` of up to 4 groups,
+       ``cap(n) = min(R(n) + J x rq, E(n))``, taken from the slack above the
+       smallest valid ``K`` so that ``D`` and ``lag`` keep their values and
+       no configuration stops validating; ``J`` is in the header.
+     - ``corpus_8bpp`` (PSNR), ``cfg_derive_sweep``, ``unit/rc``, every
+       latency test
+   * - B8
+     - After a set change to a much smaller lag budget, the rate buffer's
+       stop compared the previous frame's interleave backlog with the new
+       set's budget, so a ready link raised ``UNDERFLOW`` and 15 groups of
+       the new frame were late.
+     - medium
+     - The stop and ``UNDERFLOW`` use the budget of the set whose bytes are
+       waiting; during a set change the input is held on physical room
+       only, and ``Bint`` follows the specification's formula.
+     - ``backlog_to_small_lag``, ``unit/smux`` (``mux_small_lag``)
+   * - B9
+     - After a set change to a smaller ``Drb``, several rate terms of the next
+       slice could already be due when the current slice ended, and the rate
+       buffer added them one per cycle, so a byte was offered a cycle late.
+     - low
+     - A spare rate sequencer follows the next slice's due terms while the
+       current slice drains and hands them over in one step.
+     - ``unit/smux`` (``mux_420``, ``mux_sets``, ``mux_odd_ends``)
+   * - B10
+     - In 4:2:x a slice whose last group codes no substream-1 unit (even
+       ``G``) ended without that substream's last word flagged, so bits
+       spilled into the next slice.
+     - high
+     - A substream closes at its own last unit of the slice.
+     - ``chroma_422``, ``chroma422_l16``, ``corpus_subsampled``
+   * - B11
+     - In 4:2:x with a chroma line of ``12n + 6`` samples (L = 36, 60, 252),
+       the last unit spilled into a word that was never written, so the
+       next line read a stale word.
+     - high
+     - The spill word is written two cycles after the word before it.
+     - ``chroma_widths``, ``random_formats_4``
