@@ -177,7 +177,11 @@ module udc_ich
   logic                                          lookup_slice_first;
   udc_pixel_t                                    lookup_pix;
   logic       [      NumComp-1:0]                lookup_wide;
+  logic       [     GroupPix-1:0]                lookup_write;
   logic       [        Slots-1:0][      QpW-1:0] lookup_least;
+  logic                                          above_compare;
+  udc_pixel_t                                    shared_pix;
+  logic       [      NumComp-1:0]                shared_wide;
   logic                                          clear_history;
   logic                                          apply_update;
 
@@ -205,18 +209,58 @@ module udc_ich
     end
   end
 
+  // result slot, the last real pixel in slot 2
+  always_comb begin
+    lookup_write = '0;
+    if (serve_first) begin
+      case (tag_d1.last_pix)
+        2'd0:    lookup_write[2] = 1'b1;
+        2'd1:    lookup_write[1] = 1'b1;
+        default: lookup_write[0] = 1'b1;
+      endcase
+    end else if (serve_second) begin
+      if (last_pix_q1 == 2'd1) begin
+        lookup_write[2] = 1'b1;
+      end else begin
+        lookup_write[1] = 1'b1;
+      end
+    end else if (serve_third) begin
+      lookup_write[2] = 1'b1;
+    end
+  end
+
+  // Off the first line the top seven entries are never indexed, so their comparators
+  // take the window for slot 2 of the group at stage 2, whichever group looks up.
+  assign above_compare = valid_q2 && !first_line_q2;
+  assign shared_pix    = above_compare ? pix_q2[GroupPix-1] : lookup_pix;
+  assign shared_wide   = above_compare ? wide_q2 : lookup_wide;
+
   for (genvar k = 0; k < Slots; k++) begin : g_lookup
-    logic [NumComp-1:0][NeedW-1:0] need;
+    udc_pixel_t                          source;
+    udc_pixel_t                          colour;
+    logic       [NumComp-1:0]            wide;
+    logic                                present;
+    logic       [NumComp-1:0][NeedW-1:0] need;
+
+    if (k < WindowBase) begin : g_history
+      assign source  = lookup_pix;
+      assign colour  = history_colour_q[k];
+      assign wide    = lookup_wide;
+      assign present = history_valid_q[k];
+    end else begin : g_shared
+      assign source  = shared_pix;
+      assign colour  = above_compare ? lbuf_ich_above[k-WindowBase] : history_colour_q[k];
+      assign wide    = shared_wide;
+      assign present = above_compare || history_valid_q[k];
+    end
 
     always_comb begin
       for (int c = 0; c < NumComp; c++) begin
-        need[c] = need_therm(lookup_pix[c], history_colour_q[k][c]);
+        need[c] = need_therm(source[c], colour[c]);
       end
     end
 
-    assign lookup_least[k] = (history_valid_q[k] && !lookup_slice_first) ? least_qp(
-        need, lookup_wide
-    ) : QpNever;
+    assign lookup_least[k] = present ? least_qp(need, wide) : QpNever;
   end
 
   assign clear_history = lookup_valid && lookup_last && lookup_slice_first;
@@ -245,65 +289,66 @@ module udc_ich
     end
   end
 
-  // results wait for the third pixel
-  logic [Slots-1:0][QpW-1:0] first_least_q1;
-  logic [Slots-1:0][QpW-1:0] first_least_q2;
-  logic [Slots-1:0][QpW-1:0] second_least_q2;
-
-  always_ff @(posedge clk) begin
-    if (serve_first) begin
-      first_least_q1 <= lookup_least;
-    end
-    if (valid_q1) begin
-      first_least_q2  <= first_least_q1;
-      second_least_q2 <= lookup_least;
-    end
-  end
-
   // STAGE 2: LINE ABOVE
-  // Index 25 + d selects window entry d off a first line, where the window is never empty.
-  logic [GroupPix-1:0][AboveWindow-1:0][QpW-1:0] above_least_d3;
-  logic [GroupPix-1:0][      Slots-1:0][QpW-1:0] least_qp_d3;
+  // Slots 0 and 1 compare the window here. Slot 2 is compared by the shared comparators.
+  udc_pixel_t [GroupPix-2:0]                           above_pix_d3;
+  logic       [GroupPix-2:0]                           above_write;
+  logic       [GroupPix-2:0][AboveWindow-1:0][QpW-1:0] above_least_d3;
 
-  for (genvar j = 0; j < GroupPix; j++) begin : g_pixel
+  assign above_pix_d3[0] = pix_q2[0];
+  assign above_pix_d3[1] = (last_pix_q2 == 2'd2) ? pix_q2[1] : pix_q2[0];
+  assign above_write[0]  = above_compare && (last_pix_q2 == 2'd2);
+  assign above_write[1]  = above_compare && (last_pix_q2 != 2'd0);
+
+  for (genvar s = 0; s < GroupPix - 1; s++) begin : g_slot
     for (genvar d = 0; d < AboveWindow; d++) begin : g_above
       logic [NumComp-1:0][NeedW-1:0] need;
 
       always_comb begin
         for (int c = 0; c < NumComp; c++) begin
-          need[c] = need_therm(pix_q2[j][c], lbuf_ich_above[d][c]);
+          need[c] = need_therm(above_pix_d3[s][c], lbuf_ich_above[d][c]);
         end
       end
 
-      assign above_least_d3[j][d] = least_qp(need, wide_q2);
+      assign above_least_d3[s][d] = least_qp(need, wide_q2);
     end
   end
 
-  // A padded pixel repeats the results of the last real one.
-  always_comb begin
-    for (int j = 0; j < GroupPix; j++) begin
-      logic [1:0] real_pix;
-      real_pix = (j > int'(last_pix_q2)) ? last_pix_q2 : 2'(j);
-      for (int k = 0; k < Slots; k++) begin
-        if (k >= WindowBase && !first_line_q2) begin
-          least_qp_d3[j][k] = above_least_d3[j][k-WindowBase];
-        end else if (real_pix == 2'd0) begin
-          least_qp_d3[j][k] = first_least_q2[k];
-        end else if (real_pix == 2'd1) begin
-          least_qp_d3[j][k] = second_least_q2[k];
-        end else begin
-          least_qp_d3[j][k] = lookup_least[k];
+  // RESULT SLOTS
+  // The real pixels of a group fill the slots up to slot 2, so that the next group,
+  // which can follow a short group by one cycle, overwrites only slots already read.
+  logic [GroupPix-1:0][Slots-1:0][QpW-1:0] slot_least_q;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < GroupPix; s++) begin
+      for (int k = 0; k < WindowBase; k++) begin
+        if (lookup_write[s]) begin
+          slot_least_q[s][k] <= lookup_least[k];
         end
+      end
+    end
+    for (int s = 0; s < GroupPix - 1; s++) begin
+      for (int d = 0; d < AboveWindow; d++) begin
+        if (above_write[s]) begin
+          slot_least_q[s][WindowBase+d] <= above_least_d3[s][d];
+        end else if (lookup_write[s]) begin
+          slot_least_q[s][WindowBase+d] <= lookup_least[WindowBase+d];
+        end
+      end
+    end
+    for (int d = 0; d < AboveWindow; d++) begin
+      if (lookup_write[GroupPix-1] || above_compare) begin
+        slot_least_q[GroupPix-1][WindowBase+d] <= lookup_least[WindowBase+d];
       end
     end
   end
 
   // STAGE 3 REGISTERS
-  logic                                             valid_q3;
-  logic                                             first_line_q3;
-  logic                                             enable_q3;
-  udc_pixel_t [AboveWindow-1:0]                     above_q3;
-  logic       [   GroupPix-1:0][Slots-1:0][QpW-1:0] least_qp_q3;
+  logic                         valid_q3;
+  logic                         first_line_q3;
+  logic                         enable_q3;
+  logic       [            1:0] last_pix_q3;
+  udc_pixel_t [AboveWindow-1:0] above_q3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,21 +358,25 @@ module udc_ich
     end
   end
 
+  // A group that starts a slice sees an empty history, so it never hits. Its lookups are
+  // not gated, and its slots can hold the window of the group before it.
   always_ff @(posedge clk) begin
     if (valid_q2) begin
       first_line_q3 <= first_line_q2;
-      enable_q3     <= enable_q2;
+      enable_q3     <= enable_q2 && !slice_first_q2;
+      last_pix_q3   <= last_pix_q2;
       above_q3      <= lbuf_ich_above;
-      least_qp_q3   <= least_qp_d3;
     end
   end
 
   // STAGE 3: SELECT
-  udc_pixel_t    [   Slots-1:0]            cand_colour_d4;
-  logic          [GroupPix-1:0][Slots-1:0] accept_d4;
-  logic          [GroupPix-1:0][Slots-1:0] pick_d4;
-  logic          [GroupPix-1:0]            found_d4;
-  udc_ich_cand_t                           cand_d4;
+  udc_pixel_t    [   Slots-1:0]                    cand_colour_d4;
+  logic          [GroupPix-1:0][        Slots-1:0] accept_d4;
+  logic          [GroupPix-1:0][        Slots-1:0] pick_d4;
+  logic          [GroupPix-1:0]                    found_d4;
+  logic          [GroupPix-1:0][HistoryIndexW-1:0] slot_index_d4;
+  udc_pixel_t    [GroupPix-1:0]                    slot_colour_d4;
+  udc_ich_cand_t                                   cand_d4;
 
   always_comb begin
     for (int k = 0; k < Slots; k++) begin
@@ -340,35 +389,49 @@ module udc_ich
   end
 
   always_comb begin
-    for (int j = 0; j < GroupPix; j++) begin
+    for (int s = 0; s < GroupPix; s++) begin
       for (int k = 0; k < Slots; k++) begin
-        accept_d4[j][k] = rc_ich_qp >= least_qp_q3[j][k];
+        accept_d4[s][k] = rc_ich_qp >= slot_least_q[s][k];
       end
     end
   end
 
   // lowest accepted index
   always_comb begin
-    for (int j = 0; j < GroupPix; j++) begin
+    for (int s = 0; s < GroupPix; s++) begin
       for (int k = 0; k < Slots; k++) begin
         logic [Slots-1:0] lower;
         lower = Slots'((64'(1) << k) - 64'(1));
-        pick_d4[j][k] = accept_d4[j][k] && !(|(accept_d4[j] & lower));
+        pick_d4[s][k] = accept_d4[s][k] && !(|(accept_d4[s] & lower));
       end
-      found_d4[j] = |accept_d4[j];
+      found_d4[s] = |accept_d4[s];
     end
   end
 
   always_comb begin
-    cand_d4 = '0;
-    for (int j = 0; j < GroupPix; j++) begin
+    slot_index_d4  = '0;
+    slot_colour_d4 = '0;
+    for (int s = 0; s < GroupPix; s++) begin
       for (int k = 0; k < Slots; k++) begin
-        cand_d4.index[j] = cand_d4.index[j] | (pick_d4[j][k] ? HistoryIndexW'(k) : '0);
-        cand_d4.colour[j] = cand_d4.colour[j] |
-            (cand_colour_d4[k] & {(NumComp * SampleW) {pick_d4[j][k]}});
+        slot_index_d4[s] = slot_index_d4[s] | (pick_d4[s][k] ? HistoryIndexW'(k) : '0);
+        slot_colour_d4[s] = slot_colour_d4[s] |
+            (cand_colour_d4[k] & {(NumComp * SampleW) {pick_d4[s][k]}});
       end
     end
-    cand_d4.hit = enable_q3 && (&found_d4);
+  end
+
+  // A padded pixel repeats the slot of the last real one.
+  always_comb begin
+    logic [GroupPix-1:0] found_pix;
+    cand_d4 = '0;
+    for (int j = 0; j < GroupPix; j++) begin
+      int slot;
+      slot = GroupPix - 1 - int'(last_pix_q3) + ((j > int'(last_pix_q3)) ? int'(last_pix_q3) : j);
+      cand_d4.index[j] = slot_index_d4[slot];
+      cand_d4.colour[j] = slot_colour_d4[slot];
+      found_pix[j] = found_d4[slot];
+    end
+    cand_d4.hit = enable_q3 && (&found_pix);
   end
 
   // OUTPUT REGISTERS
