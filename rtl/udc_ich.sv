@@ -281,11 +281,22 @@ module udc_ich
   end
 
   // The colours are kept for the select, because the history moves on after the last lookup.
-  udc_pixel_t [Slots-1:0] history_snapshot_q;
+  // Entries 25 to 31 are kept with the window, which no first-line group needs.
+  udc_pixel_t [ WindowBase-1:0] history_snapshot_q;
+  udc_pixel_t [AboveWindow-1:0] top_colour_q;
 
   always_ff @(posedge clk) begin
     if (lookup_valid && lookup_last) begin
-      history_snapshot_q <= history_colour_q;
+      history_snapshot_q <= history_colour_q[WindowBase-1:0];
+    end
+  end
+
+  // The window wins a tie, because the group that looks up then never uses these entries.
+  always_ff @(posedge clk) begin
+    if (above_compare) begin
+      top_colour_q <= lbuf_ich_above;
+    end else if (lookup_valid && lookup_last) begin
+      top_colour_q <= history_colour_q[Slots-1:WindowBase];
     end
   end
 
@@ -344,11 +355,9 @@ module udc_ich
   end
 
   // STAGE 3 REGISTERS
-  logic                         valid_q3;
-  logic                         first_line_q3;
-  logic                         enable_q3;
-  logic       [            1:0] last_pix_q3;
-  udc_pixel_t [AboveWindow-1:0] above_q3;
+  logic       valid_q3;
+  logic       enable_q3;
+  logic [1:0] last_pix_q3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,10 +371,8 @@ module udc_ich
   // not gated, and its slots can hold the window of the group before it.
   always_ff @(posedge clk) begin
     if (valid_q2) begin
-      first_line_q3 <= first_line_q2;
-      enable_q3     <= enable_q2 && !slice_first_q2;
-      last_pix_q3   <= last_pix_q2;
-      above_q3      <= lbuf_ich_above;
+      enable_q3   <= enable_q2 && !slice_first_q2;
+      last_pix_q3 <= last_pix_q2;
     end
   end
 
@@ -378,15 +385,7 @@ module udc_ich
   udc_pixel_t    [GroupPix-1:0]                    slot_colour_d4;
   udc_ich_cand_t                                   cand_d4;
 
-  always_comb begin
-    for (int k = 0; k < Slots; k++) begin
-      if (k >= WindowBase && !first_line_q3) begin
-        cand_colour_d4[k] = above_q3[k-WindowBase];
-      end else begin
-        cand_colour_d4[k] = history_snapshot_q[k];
-      end
-    end
-  end
+  assign cand_colour_d4 = {top_colour_q, history_snapshot_q};
 
   always_comb begin
     for (int s = 0; s < GroupPix; s++) begin

@@ -24,7 +24,6 @@ module udc_ich_chk
     input logic                               serve_third,
     input logic                               lookup_slice_first,
     input logic                               valid_q3,
-    input logic                               first_line_q3,
     input udc_pixel_t    [HistoryEntries-1:0] cand_colour_d4,
     input udc_pixel_t    [HistoryEntries-1:0] history_colour_q,
     input logic          [HistoryEntries-1:0] history_valid_q,
@@ -287,7 +286,7 @@ module udc_ich_chk
   always_comb begin
     select_ok = 1'b1;
     for (int k = 0; k < HistoryEntries; k++) begin
-      if (first_line_q3 || k < HistoryHistEntries) begin
+      if (group_q[SelectStage].tag.first_line || k < HistoryHistEntries) begin
         if (expect_q[SelectStage].valid[k] &&
             cand_colour_d4[k] != expect_q[SelectStage].colour[k]) begin
           select_ok = 1'b0;
