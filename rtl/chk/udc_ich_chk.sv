@@ -144,6 +144,13 @@ module udc_ich_chk
   ) < HistoryLag)
   else $error("group four back less than 10 cycles earlier");
 
+  // The result slots rely on a group that follows another within two cycles having three
+  // real pixels, which holds because such a group starts a line.
+  close_group_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ife_ich_group_valid && (issued_q[0] || issued_q[1]) |-> ife_ich_group.tag.last_pix == 2'd2)
+  else $error("group within two cycles of another is short");
+
   // PENDING QUEUE
   pending_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
