@@ -24,7 +24,6 @@ module udc_ich_chk
     input logic                               serve_third,
     input logic                               lookup_slice_first,
     input logic                               valid_q3,
-    input logic                               first_line_q3,
     input udc_pixel_t    [HistoryEntries-1:0] cand_colour_d4,
     input udc_pixel_t    [HistoryEntries-1:0] history_colour_q,
     input logic          [HistoryEntries-1:0] history_valid_q,
@@ -144,6 +143,13 @@ module udc_ich_chk
       issued_q
   ) < HistoryLag)
   else $error("group four back less than 10 cycles earlier");
+
+  // The result slots rely on a group that follows another within two cycles having three
+  // real pixels, which holds because such a group starts a line.
+  close_group_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ife_ich_group_valid && (issued_q[0] || issued_q[1]) |-> ife_ich_group.tag.last_pix == 2'd2)
+  else $error("group within two cycles of another is short");
 
   // PENDING QUEUE
   pending_overflow_a :
@@ -287,7 +293,7 @@ module udc_ich_chk
   always_comb begin
     select_ok = 1'b1;
     for (int k = 0; k < HistoryEntries; k++) begin
-      if (first_line_q3 || k < HistoryHistEntries) begin
+      if (group_q[SelectStage].tag.first_line || k < HistoryHistEntries) begin
         if (expect_q[SelectStage].valid[k] &&
             cand_colour_d4[k] != expect_q[SelectStage].colour[k]) begin
           select_ok = 1'b0;
