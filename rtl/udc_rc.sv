@@ -1,14 +1,13 @@
 // Rate controller: QP of every group from the virtual buffer, and the stuffing that keeps it full.
 module udc_rc
   import udc_pkg::*;
+  import udc_rc_pkg::*;
 (
     input  logic                       clk,
     input  logic                       rst_n,
-    // A set and a tag carry fields for every unit, and this unit reads only its own.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  udc_cfg_sets_t              cfg_sets,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                       pred_rc_qp_req_valid,
+    // A tag carries fields for every unit, and this unit reads only its own.
     /* verilator lint_off UNUSEDSIGNAL */
     input  udc_gtag_t                  pred_rc_qp_req_tag,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -26,77 +25,12 @@ module udc_rc
 );
 
   // LOCAL TYPES
-  // Headroom terms are compared after adding three steps of E(n), one of which can start a
-  // line, and subtracting two group sizes. Saturating them to SatW bits, past the largest step
-  // sum, and summing in HeadW bits changes no comparison.
-  localparam int unsigned SatW = 15;
-  localparam int unsigned HeadW = 16;
-  localparam int unsigned SmaxW = 7;  // midpoint group, up to 118 bits
-  localparam int unsigned IncW = 14;  // E(n) - E(n - 1), up to a chunk and a group
   localparam int unsigned RingDepth = 4;  // groups between a QP request and its size
   localparam int unsigned RingW = $clog2(RingDepth);
   localparam int unsigned CountW = 2;  // groups of the slice so far, saturating at 3
   localparam int unsigned IdxW = $clog2(QpTableEntries);
   localparam int unsigned PairW = RateQW + 1;
   localparam int unsigned IncPairW = IncW + 1;
-  localparam int unsigned ChromaSets = 4;  // chroma_lines values
-  localparam int unsigned SingleCol = 1;
-  localparam int unsigned LumaMidBits = 4;  // flag, '10' and '0'
-
-  typedef logic signed [RcW-1:0] rc_bits_t;
-  typedef logic signed [HeadW-1:0] rc_head_t;
-  typedef logic [NumQp-1:0][SmaxW-1:0] smax_row_t;
-
-  typedef enum logic [1:0] {
-    UnitsFull   = 2'd0,  // luma and two 4:4:4 chroma units
-    UnitsLuma   = 2'd1,
-    UnitsOneSub = 2'd2,  // luma and one subsampled chroma unit
-    UnitsTwoSub = 2'd3
-  } units_e;
-
-  localparam rc_head_t SatMax = rc_head_t'((1 << (SatW - 1)) - 1);
-  localparam rc_head_t SatMin = -rc_head_t'(1 << (SatW - 1));
-
-  // Fields of a set, copied from cfg_sets, and the floors and budgets that take only shifts and
-  // adds of its fields.
-  typedef struct packed {
-    logic [QpTableEntries-1:0][QpW-1:0]    table_norm;         // min(qp_table, QPmax)
-    logic signed [QpW-1:0]                 first_line_offset;
-    logic [QpW-1:0]                        qp_max;
-    logic [QpW-1:0]                        flat_qp;
-    logic [NumThresholds-1:0][BufferW-1:0] thresh;
-    logic [NumThresholds-1:0]              start_flags;        // 0 >= T(i)
-    logic                                  multi_col;
-    logic                                  odd_last_row;       // odd 4:2:0 picture, one column
-    logic                                  single_row;
-    logic [BpcW-1:0]                       bpc;
-    udc_chroma_e                           chroma;
-    logic [PicHeightW-1:0]                 pic_height;
-    logic [SliceHeightW-1:0]               slice_height;
-    logic [GroupW-1:0]                     groups;
-    rc_bits_t                              room_base;          // SB - X, or -X with columns
-    logic [SliceGroupW+4:0]                slice_floor;        // Z(-1)
-    logic [GroupW+4:0]                     unit_floor;         // chroma units of a line at QPmax
-    rc_bits_t                              line_room;          // B less the line's luma floor
-    logic [DelayW-1:0]                     removal_delay;
-    logic [CreditW-1:0]                    credit;             // J
-    logic [RateQW-1:0]                     rate_q;
-    logic [GroupW-1:0]                     rate_r;
-  } rc_set_t;
-
-  // Values derived from the copy one cycle later. With one column E(n) = SB - X - Z(n) over
-  // the slice. With more, E(n) ends every line l at (l + 1) x B - X, so a line start steps E
-  // by B - Z(line) plus its first group, from E(-1) = -X.
-  typedef struct packed {
-    logic [QpTableEntries-1:0][QpW-1:0] table_first;  // with the first-line offset
-    rc_bits_t room_start;  // E(-1)
-    rc_bits_t room_start_last;  // last slice row of an odd 4:2:0 picture, one column
-    rc_head_t room_start_sat;
-    rc_head_t room_start_last_sat;
-    logic [ChromaSets-1:0][IncW-1:0] line_step;  // first group of a line, by its components
-    rc_head_t rate_start;  // J x rq
-    rc_bits_t rate_first;  // R(0) + J x rq
-  } rc_derived_t;
 
   // The request side and the size side run apart by up to three groups. They meet in two
   // four-entry rings indexed by the group number: a record per request for the group's size,
@@ -135,19 +69,6 @@ module udc_rc
   } rc_view_t;
 
   // FUNCTIONS
-  function automatic rc_head_t saturate(input rc_bits_t value);
-    if (value > rc_bits_t'(SatMax)) begin
-      return SatMax;
-    end else if (value < rc_bits_t'(SatMin)) begin
-      return SatMin;
-    end
-    return rc_head_t'(value);
-  endfunction
-
-  function automatic rc_head_t head_min(input rc_head_t first, input rc_head_t second);
-    return (first < second) ? first : second;
-  endfunction
-
   // The six compares run side by side, which halves the depth of two rounds of head_min.
   function automatic rc_head_t head_min4(input rc_head_t first, input rc_head_t second,
                                          input rc_head_t third, input rc_head_t fourth);
@@ -173,104 +94,6 @@ module udc_rc
     return fourth;
   endfunction
 
-  // Midpoint size of a group at every QP, for one bit depth and unit set.
-  function automatic smax_row_t smax_row(input int depth, input units_e unit_set);
-    smax_row_t row;
-    int        luma_width;
-    int        chroma_width;
-    int        luma_bits;
-    int        unit_full;
-    int        unit_sub;
-    for (int qp = 0; qp < NumQp; qp++) begin
-      luma_width   = depth - qp / 2;
-      chroma_width = depth - (qp + 1) / 2;
-      luma_bits    = LumaMidBits + 3 * luma_width;
-      unit_full    = (3 * chroma_width > MinUnitBits) ? 3 * chroma_width : MinUnitBits;
-      unit_sub     = (3 * chroma_width > MinSubUnitBits) ? 3 * chroma_width : MinSubUnitBits;
-      if (chroma_width < 1) begin
-        row[qp] = '0;
-      end else begin
-        case (unit_set)
-          UnitsFull:   row[qp] = SmaxW'(luma_bits + 2 * unit_full);
-          UnitsLuma:   row[qp] = SmaxW'(luma_bits);
-          UnitsOneSub: row[qp] = SmaxW'(luma_bits + unit_sub);
-          default:     row[qp] = SmaxW'(luma_bits + 2 * unit_sub);
-        endcase
-      end
-    end
-    return row;
-  endfunction
-
-  localparam smax_row_t SmaxFull8 = smax_row(8, UnitsFull);
-  localparam smax_row_t SmaxLuma8 = smax_row(8, UnitsLuma);
-  localparam smax_row_t SmaxOne8 = smax_row(8, UnitsOneSub);
-  localparam smax_row_t SmaxTwo8 = smax_row(8, UnitsTwoSub);
-  localparam smax_row_t SmaxFull10 = smax_row(10, UnitsFull);
-  localparam smax_row_t SmaxLuma10 = smax_row(10, UnitsLuma);
-  localparam smax_row_t SmaxOne10 = smax_row(10, UnitsOneSub);
-  localparam smax_row_t SmaxTwo10 = smax_row(10, UnitsTwoSub);
-  localparam smax_row_t SmaxFull12 = smax_row(12, UnitsFull);
-  localparam smax_row_t SmaxLuma12 = smax_row(12, UnitsLuma);
-  localparam smax_row_t SmaxOne12 = smax_row(12, UnitsOneSub);
-  localparam smax_row_t SmaxTwo12 = smax_row(12, UnitsTwoSub);
-
-  function automatic smax_row_t smax_lookup(input logic [BpcW-1:0] bpc, input units_e unit_set);
-    case (bpc)
-      BpcW'(8): begin
-        case (unit_set)
-          UnitsFull:   return SmaxFull8;
-          UnitsLuma:   return SmaxLuma8;
-          UnitsOneSub: return SmaxOne8;
-          default:     return SmaxTwo8;
-        endcase
-      end
-      BpcW'(10): begin
-        case (unit_set)
-          UnitsFull:   return SmaxFull10;
-          UnitsLuma:   return SmaxLuma10;
-          UnitsOneSub: return SmaxOne10;
-          default:     return SmaxTwo10;
-        endcase
-      end
-      default: begin
-        case (unit_set)
-          UnitsFull:   return SmaxFull12;
-          UnitsLuma:   return SmaxLuma12;
-          UnitsOneSub: return SmaxOne12;
-          default:     return SmaxTwo12;
-        endcase
-      end
-    endcase
-  endfunction
-
-  // Midpoint size at QPmax, where every sample takes one bit.
-  function automatic logic [SmaxW-1:0] smax_at_qpmax(input units_e unit_set);
-    case (unit_set)
-      UnitsFull:   return SmaxW'(LumaMidBits + 3 + 2 * MinUnitBits);
-      UnitsLuma:   return SmaxW'(LumaMidBits + 3);
-      UnitsOneSub: return SmaxW'(LumaMidBits + 3 + MinSubUnitBits);
-      default:     return SmaxW'(LumaMidBits + 3 + 2 * MinSubUnitBits);
-    endcase
-  endfunction
-
-  // Chroma units a group codes, from its position and the components of its line.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic units_e units_of(input udc_chroma_e chroma, input udc_gtag_t tag);
-    logic cb_unit;
-    logic cr_unit;
-    cb_unit = tag.chroma_lines[0] && !tag.group[0];
-    cr_unit = tag.chroma_lines[1] && (tag.group[0] || tag.line_last);
-    if (chroma == Chroma444) begin
-      return UnitsFull;
-    end else if (cb_unit && cr_unit) begin
-      return UnitsTwoSub;
-    end else if (cb_unit || cr_unit) begin
-      return UnitsOneSub;
-    end
-    return UnitsLuma;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   function automatic logic [IdxW-1:0] count_flags(input logic [NumThresholds-1:0] flags);
     logic [15:0]      padded;
     logic [ 7:0][1:0] pairs;
@@ -289,153 +112,17 @@ module udc_rc
     return IdxW'(octets[0]) + IdxW'(octets[1]);
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic rc_set_t copy_set(input udc_cfg_t cfg);
-    rc_set_t                   result;
-    logic    [SliceGroupW+4:0] groups_total;
-    logic    [SliceGroupW+4:0] odd_lines;
-    logic    [       GroupW:0] sub_units;
-    logic    [     GroupW+4:0] extra_units;
-    for (int i = 0; i < QpTableEntries; i++) begin
-      result.table_norm[i] = (cfg.qp_table[i] > cfg.qp_max) ? cfg.qp_max : cfg.qp_table[i];
-    end
-    for (int i = 0; i < NumThresholds; i++) begin
-      result.start_flags[i] = (cfg.thresh[i] == '0);
-    end
-    result.first_line_offset = cfg.first_line_offset;
-    result.qp_max            = cfg.qp_max;
-    result.flat_qp           = cfg.flat_qp;
-    result.thresh            = cfg.thresh;
-    result.multi_col         = (cfg.slice_cols != 3'(SingleCol));
-    result.odd_last_row      = !result.multi_col && cfg.chroma == Chroma420 && cfg.pic_height[0];
-    result.single_row        = (cfg.pic_height == PicHeightW'(cfg.slice_height));
-    result.bpc               = cfg.bpc;
-    result.chroma            = cfg.chroma;
-    result.pic_height        = cfg.pic_height;
-    result.slice_height      = cfg.slice_height;
-    result.groups            = cfg.groups;
-    result.removal_delay     = cfg.removal_delay;
-    result.credit            = cfg.credit;
-    result.rate_q            = cfg.rate_q;
-    result.rate_r            = cfg.rate_r;
-
-    // Z(-1), the QPmax midpoint bits of the whole slice: 7 per group and 10 per chroma
-    // unit pair or subsampled unit, written as shifts and adds.
-    groups_total             = (SliceGroupW + 5)'(cfg.slice_groups);
-    odd_lines                = cfg.groups[0] ? (SliceGroupW + 5)'(cfg.slice_height) : '0;
-    case (cfg.chroma)
-      Chroma422:
-      result.slice_floor = (groups_total << 4) + groups_total + (odd_lines << 3) + (odd_lines << 1);
-      Chroma420:
-      result.slice_floor = (groups_total << 3) + (groups_total << 2) + (odd_lines << 2) + odd_lines;
-      default: result.slice_floor = (groups_total << 4) + groups_total;
-    endcase
-    sub_units = (GroupW + 1)'(cfg.groups) + (GroupW + 1)'(1);
-    extra_units = (GroupW + 5)'(sub_units >> 1);
-    result.unit_floor = (extra_units << 3) + (extra_units << 1);
-
-    // Budgets before the floors
-    if (result.multi_col) begin
-      result.room_base = -rc_bits_t'(cfg.mux_reserve);
-    end else begin
-      result.room_base = rc_bits_t'(cfg.slice_bits) - rc_bits_t'(cfg.mux_reserve);
-    end
-    if (cfg.chroma == Chroma444) begin
-      result.line_room = (rc_bits_t'(cfg.chunk_size) << 3) - (rc_bits_t'(cfg.groups) << 4) -
-          rc_bits_t'(cfg.groups);
-    end else begin
-      result.line_room = (rc_bits_t'(cfg.chunk_size) << 3) - (rc_bits_t'(cfg.groups) << 3) +
-          rc_bits_t'(cfg.groups);
-    end
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic rc_derived_t derive(input rc_set_t set);
-    rc_derived_t           result;
-    logic signed [QpW+1:0] shifted;
-    rc_bits_t              line_floor;
-    rc_bits_t              first_size;
-    udc_gtag_t             first_tag;
-    rc_head_t              credit_bits;
-    for (int i = 0; i < QpTableEntries; i++) begin
-      shifted = (QpW + 2)'(signed'({1'b0, set.table_norm[i]})) + (QpW + 2)'(set.first_line_offset);
-      if (shifted < 0) begin
-        result.table_first[i] = '0;
-      end else if (shifted > (QpW + 2)'(signed'({1'b0, set.qp_max}))) begin
-        result.table_first[i] = set.qp_max;
-      end else begin
-        result.table_first[i] = QpW'(shifted);
-      end
-    end
-
-    // E(-1)
-    if (set.multi_col) begin
-      result.room_start = set.room_base;
-    end else begin
-      result.room_start = set.room_base - rc_bits_t'(set.slice_floor);
-    end
-    if (set.odd_last_row) begin
-      result.room_start_last = result.room_start - rc_bits_t'(set.unit_floor);
-    end else begin
-      result.room_start_last = result.room_start;
-    end
-    result.room_start_sat = saturate(result.room_start);
-    result.room_start_last_sat = saturate(result.room_start_last);
-
-    // Steps of E at the first group of a line. With several columns that is B - Z(line) and the
-    // group, and validation keeps B - Z(line) at X or more, so the step is positive and within a
-    // chunk and a group. With one column it is the group alone.
-    for (int comps = 0; comps < ChromaSets; comps++) begin
-      first_tag              = '0;
-      first_tag.line_first   = 1'b1;
-      first_tag.line_last    = (set.groups == GroupW'(1));
-      first_tag.chroma_lines = 2'(comps);
-      first_size             = rc_bits_t'(smax_at_qpmax(units_of(set.chroma, first_tag)));
-      if (set.chroma == Chroma444) begin
-        line_floor = '0;
-      end else begin
-        line_floor = (comps[0] ? rc_bits_t'(set.unit_floor) : '0) +
-            (comps[1] ? rc_bits_t'(set.unit_floor) : '0);
-      end
-      if (set.multi_col) begin
-        result.line_step[comps] = IncW'(set.line_room - line_floor + first_size);
-      end else begin
-        result.line_step[comps] = IncW'(first_size);
-      end
-    end
-
-    // Slice-start credit
-    // The rate bound is R(n) + J x rq for every group, so the slack before the first group
-    // starts at J x rq rather than 0.
-    credit_bits = (set.credit[2] ? rc_head_t'(set.rate_q) << 2 : '0) +
-        (set.credit[1] ? rc_head_t'(set.rate_q) << 1 : '0) +
-        (set.credit[0] ? rc_head_t'(set.rate_q) : '0);
-    result.rate_start = credit_bits;
-    result.rate_first = rc_bits_t'(set.rate_q) + rc_bits_t'(credit_bits);
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // SET REGISTERS
-  // A set is written CfgSettleCycles or more before its first group reaches this unit. Each
-  // set is copied in the first cycle and derived in the second, so no path runs from
-  // cfg_sets into the group pipeline.
   rc_set_t     [1:0] set_q;
   rc_derived_t [1:0] derived_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      set_q     <= '0;
-      derived_q <= '0;
-    end else begin
-      for (int set = 0; set < 2; set++) begin
-        set_q[set]     <= copy_set(cfg_sets[set]);
-        derived_q[set] <= derive(set_q[set]);
-      end
-    end
-  end
+  udc_rc_set u_set (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_sets (cfg_sets),
+      .set_q    (set_q),
+      .derived_q(derived_q)
+  );
 
   // REQUEST STAGE 0
   logic req_accept;

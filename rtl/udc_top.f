@@ -18,6 +18,8 @@ rtl/udc_pred_front.sv
 rtl/udc_pred_loop.sv
 rtl/udc_pred.sv
 rtl/udc_ich.sv
+rtl/udc_rc_pkg.sv
+rtl/udc_rc_set.sv
 rtl/udc_rc.sv
 rtl/udc_ec_packer.sv
 rtl/udc_ec.sv

@@ -1,0 +1,164 @@
+// Rate controller set registers: each set's fields and the values derived from them.
+module udc_rc_set
+  import udc_pkg::*;
+  import udc_rc_pkg::*;
+(
+    input  logic                clk,
+    input  logic                rst_n,
+    // A set carries fields for every unit, and this unit reads only its own.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  udc_cfg_sets_t       cfg_sets,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output rc_set_t       [1:0] set_q,
+    output rc_derived_t   [1:0] derived_q
+);
+
+  localparam int unsigned SingleCol = 1;
+
+  // FUNCTIONS
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rc_set_t copy_set(input udc_cfg_t cfg);
+    rc_set_t                   result;
+    logic    [SliceGroupW+4:0] groups_total;
+    logic    [SliceGroupW+4:0] odd_lines;
+    logic    [       GroupW:0] sub_units;
+    logic    [     GroupW+4:0] extra_units;
+    for (int i = 0; i < QpTableEntries; i++) begin
+      result.table_norm[i] = (cfg.qp_table[i] > cfg.qp_max) ? cfg.qp_max : cfg.qp_table[i];
+    end
+    for (int i = 0; i < NumThresholds; i++) begin
+      result.start_flags[i] = (cfg.thresh[i] == '0);
+    end
+    result.first_line_offset = cfg.first_line_offset;
+    result.qp_max            = cfg.qp_max;
+    result.flat_qp           = cfg.flat_qp;
+    result.thresh            = cfg.thresh;
+    result.multi_col         = (cfg.slice_cols != 3'(SingleCol));
+    result.odd_last_row      = !result.multi_col && cfg.chroma == Chroma420 && cfg.pic_height[0];
+    result.single_row        = (cfg.pic_height == PicHeightW'(cfg.slice_height));
+    result.bpc               = cfg.bpc;
+    result.chroma            = cfg.chroma;
+    result.pic_height        = cfg.pic_height;
+    result.slice_height      = cfg.slice_height;
+    result.groups            = cfg.groups;
+    result.removal_delay     = cfg.removal_delay;
+    result.credit            = cfg.credit;
+    result.rate_q            = cfg.rate_q;
+    result.rate_r            = cfg.rate_r;
+
+    // Z(-1), the QPmax midpoint bits of the whole slice: 7 per group and 10 per chroma
+    // unit pair or subsampled unit, written as shifts and adds.
+    groups_total             = (SliceGroupW + 5)'(cfg.slice_groups);
+    odd_lines                = cfg.groups[0] ? (SliceGroupW + 5)'(cfg.slice_height) : '0;
+    case (cfg.chroma)
+      Chroma422:
+      result.slice_floor = (groups_total << 4) + groups_total + (odd_lines << 3) + (odd_lines << 1);
+      Chroma420:
+      result.slice_floor = (groups_total << 3) + (groups_total << 2) + (odd_lines << 2) + odd_lines;
+      default: result.slice_floor = (groups_total << 4) + groups_total;
+    endcase
+    sub_units = (GroupW + 1)'(cfg.groups) + (GroupW + 1)'(1);
+    extra_units = (GroupW + 5)'(sub_units >> 1);
+    result.unit_floor = (extra_units << 3) + (extra_units << 1);
+
+    // Budgets before the floors
+    if (result.multi_col) begin
+      result.room_base = -rc_bits_t'(cfg.mux_reserve);
+    end else begin
+      result.room_base = rc_bits_t'(cfg.slice_bits) - rc_bits_t'(cfg.mux_reserve);
+    end
+    if (cfg.chroma == Chroma444) begin
+      result.line_room = (rc_bits_t'(cfg.chunk_size) << 3) - (rc_bits_t'(cfg.groups) << 4) -
+          rc_bits_t'(cfg.groups);
+    end else begin
+      result.line_room = (rc_bits_t'(cfg.chunk_size) << 3) - (rc_bits_t'(cfg.groups) << 3) +
+          rc_bits_t'(cfg.groups);
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rc_derived_t derive(input rc_set_t set);
+    rc_derived_t           result;
+    logic signed [QpW+1:0] shifted;
+    rc_bits_t              line_floor;
+    rc_bits_t              first_size;
+    udc_gtag_t             first_tag;
+    rc_head_t              credit_bits;
+    for (int i = 0; i < QpTableEntries; i++) begin
+      shifted = (QpW + 2)'(signed'({1'b0, set.table_norm[i]})) + (QpW + 2)'(set.first_line_offset);
+      if (shifted < 0) begin
+        result.table_first[i] = '0;
+      end else if (shifted > (QpW + 2)'(signed'({1'b0, set.qp_max}))) begin
+        result.table_first[i] = set.qp_max;
+      end else begin
+        result.table_first[i] = QpW'(shifted);
+      end
+    end
+
+    // E(-1)
+    if (set.multi_col) begin
+      result.room_start = set.room_base;
+    end else begin
+      result.room_start = set.room_base - rc_bits_t'(set.slice_floor);
+    end
+    if (set.odd_last_row) begin
+      result.room_start_last = result.room_start - rc_bits_t'(set.unit_floor);
+    end else begin
+      result.room_start_last = result.room_start;
+    end
+    result.room_start_sat = saturate(result.room_start);
+    result.room_start_last_sat = saturate(result.room_start_last);
+
+    // Steps of E at the first group of a line. With several columns that is B - Z(line) and the
+    // group, and validation keeps B - Z(line) at X or more, so the step is positive and within a
+    // chunk and a group. With one column it is the group alone.
+    for (int comps = 0; comps < ChromaSets; comps++) begin
+      first_tag              = '0;
+      first_tag.line_first   = 1'b1;
+      first_tag.line_last    = (set.groups == GroupW'(1));
+      first_tag.chroma_lines = 2'(comps);
+      first_size             = rc_bits_t'(smax_at_qpmax(units_of(set.chroma, first_tag)));
+      if (set.chroma == Chroma444) begin
+        line_floor = '0;
+      end else begin
+        line_floor = (comps[0] ? rc_bits_t'(set.unit_floor) : '0) +
+            (comps[1] ? rc_bits_t'(set.unit_floor) : '0);
+      end
+      if (set.multi_col) begin
+        result.line_step[comps] = IncW'(set.line_room - line_floor + first_size);
+      end else begin
+        result.line_step[comps] = IncW'(first_size);
+      end
+    end
+
+    // Slice-start credit
+    // The rate bound is R(n) + J x rq for every group, so the slack before the first group
+    // starts at J x rq rather than 0.
+    credit_bits = (set.credit[2] ? rc_head_t'(set.rate_q) << 2 : '0) +
+        (set.credit[1] ? rc_head_t'(set.rate_q) << 1 : '0) +
+        (set.credit[0] ? rc_head_t'(set.rate_q) : '0);
+    result.rate_start = credit_bits;
+    result.rate_first = rc_bits_t'(set.rate_q) + rc_bits_t'(credit_bits);
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SET REGISTERS
+  // A set is written CfgSettleCycles or more before its first group reaches this unit. Each
+  // set is copied in the first cycle and derived in the second, so no path runs from
+  // cfg_sets into the group pipeline.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_q     <= '0;
+      derived_q <= '0;
+    end else begin
+      for (int set = 0; set < 2; set++) begin
+        set_q[set]     <= copy_set(cfg_sets[set]);
+        derived_q[set] <= derive(set_q[set]);
+      end
+    end
+  end
+
+endmodule
