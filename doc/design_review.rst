@@ -150,6 +150,23 @@ Second review of the plan
        window can span, and ``Drb`` shrinks to keep ``D <= 2L + 128``.
      - ``latency_line_gap``
 
+Review of later changes
+-----------------------
+
+Two changes to the plan were reviewed in the same way by a reviewer who had no
+part in them: the slice-start rate credit ``J`` (row B7) and the dealing of
+subsampled chroma, where a group that codes a Cb unit waits for a pixel of the
+next group. The reviewer recomputed the derived values for L = 16, 20 and
+1,024, one and four columns, 6 and 12 bpp, gap 0 and 64, 4:4:4 and 4:2:0, and
+ran set changes with equal ``D`` and different ``J``, link stalls at the lag
+budget over a slice start, and full-rate 4:2:x input with four columns. No
+fault in the design, the model or the budgets was shown. Four statements of
+the documents were wrong or incomplete (the waited-for pixel of a line's last
+Cb unit, the argument for ``R(n - K) <= cap(n)`` under a smaller ``K``, the
+direction of ``Drb`` after which a slice's bytes are due early, and ``Xs``
+missing from the latency guarantee) and were corrected. The stall margin at
+the smallest lag budget (7,096 bits) was under 45 cycles.
+
 Faults found while building
 ---------------------------
 

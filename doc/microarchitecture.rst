@@ -72,8 +72,8 @@ carries chroma samples ``3u`` to ``3u + 2`` of that component in
 ``pix[0..2][c]``, padded by repeating the last real chroma sample. A component
 the group does not code is zero, and luma padding applies to component 0 only.
 Chroma sample ``t`` arrives in the even slot of pixel ``2t``, so a group that
-codes a Cb unit also waits for pixel ``6u + 4``, which belongs to the next
-group. When a group needs two new deal-buffer words, the first is read alone a
+codes a Cb unit also waits for pixel ``min(6u + 4, L - 2)``, which belongs to
+the next group unless the unit is the last of its line. When a group needs two new deal-buffer words, the first is read alone a
 cycle earlier, so 4:4:4 reads and timing are unchanged.
 
 The tag (``udc_gtag_t``) is produced by the front end and carried through pred,

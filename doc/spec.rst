@@ -363,16 +363,18 @@ The rate controller keeps three guarantees for every content and every
 accepted configuration:
 
 * Latency and overflow: ``C(n) <= R(n) + J x rq <= R(n + J)``, so every bit
-  of group ``n`` is due within ``J`` slots plus the drain delay after the
-  group.
+  of group ``n`` is due within ``Xs + J`` slots plus the drain delay after
+  the group (see `Latency`_).
 * Exact slice size: ``C(Ns - 1) <= SB - X``, so the slice's mux words and their
   padding fit in ``SB`` bits. With two or more columns, also
   ``C(n) <= (l + 1) x B - X`` at the last group ``n`` of every line ``l``.
 * No underflow: ``C(n) >= R(n - K)``, so the drain finds its bits present.
 
-The credit leaves the other two guarantees as they were. Stuffing is unchanged
-and the cap only grew, so ``R(n - K) <= cap(n)`` and ``C(n) >= R(n - K)``
-still hold. Because ``K = Drb - M - 1``, slot ``t`` still makes due only
+The credit leaves the other two guarantees as they were. The credit shrinks
+``K`` by ``J`` groups, so ``R(n - K)`` grows, but ``R(n - K) <= cap(n)``
+still follows from ``r(j) >= rq >= Smax(QPmax, j)`` and ``K x rq >= X``, and
+``J`` is taken only from the slack above the smallest ``K`` that keeps
+``K x rq >= X``. Stuffing is unchanged, so ``C(n) >= R(n - K)`` holds. Because ``K = Drb - M - 1``, slot ``t`` still makes due only
 ``R(t - Drb) <= C(t - M - 1)``. ``E(n)``, ``maxSe``, ``X`` and ``M`` do not
 depend on ``J``, so the exact slice size, the line chunks and the mux delay
 are unaffected.
@@ -484,7 +486,7 @@ An idle slot is counted on every third consecutive cycle in which the core
 starts no group while a finished slice still owes bits, and a group restarts
 that count. The slices of a column form one byte stream, so a slice's bytes
 follow those of the slice before it even when they are due earlier, as can
-happen after a frame whose set has a smaller ``Drb``.
+happen after a frame whose set has a larger ``Drb``.
 
 A byte is due when all its bits are due. The encoder sends a byte once it is
 due, present and its turn has come in the output order.

@@ -26,6 +26,8 @@ EXCLUDED = {"udc_pkg.sv", "udc_top.sv", "udc_slice_core.sv", "udc_rst_sync.sv"}
 
 UNIT_OF = {
     "udc_rc.sv": "rc",
+    "udc_rc_pkg.sv": "rc",
+    "udc_rc_set.sv": "rc",
     "udc_rate_seq.sv": "rc",
     "udc_pred.sv": "pred",
     "udc_pred_front.sv": "pred",
