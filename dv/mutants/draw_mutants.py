@@ -341,7 +341,10 @@ def main():
     per_class = {"control": want // 2, "datapath": want - want // 2}
     for cls in ("control", "datapath"):
         keys = [(row["file"], row["line"]) for row in order[cls]]
-        start = 1 + max([keys.index(k) for k in used if k in keys] or [-1])
+        # a draw from chosen units goes on past the last row already drawn from those units
+        units = {(row["file"], row["line"]): row["unit"] for row in order[cls]}
+        mine = [k for k in used if k in keys and (not args.unit or units[k] in args.unit)]
+        start = 1 + max([keys.index(k) for k in mine] or [-1])
         taken = 0
         for row in order[cls][start:]:
             if taken == per_class[cls]:
