@@ -98,7 +98,7 @@ for i in "${!ids[@]}"; do
   esac
 done
 
-declare -A exe=([rc]=udc_rc_test [loop]=udc_loop_test [smux]=udc_mux_test)
+declare -A exe=([rc]=udc_rc_test [loop]=udc_loop_test [smux]=udc_mux_test [ich]=udc_ich_test [bp]=udc_bp_test)
 model_lib=$out/model/libudc_model.a
 if [[ ${#needed[@]} -gt 0 ]]; then
   if ! make -s -C dv/model BUILD="$out/model" "$model_lib" -j "$jobs" >"$out/logs/model.txt" 2>&1; then

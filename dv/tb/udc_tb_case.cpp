@@ -223,6 +223,7 @@ struct Parser {
         if (w[i] == "stall") run().measure_stall = true;
         else if (w[i] == "timeline") run().measure_timeline = true;
         else if (w[i] == "psnr") run().measure_psnr = true;
+        else if (w[i] == "first_groups") run().measure_first_groups = true;
         else if (w[i].rfind("target=", 0) == 0) run().psnr_target = std::stod(w[i].substr(7));
         else throw std::runtime_error("unknown measurement " + w[i]);
       }
@@ -231,6 +232,7 @@ struct Parser {
       if (kv.count("irq")) run().irq_required |= irq_bits(kv["irq"]);
       if (kv.count("allow")) run().irq_allowed |= irq_bits(kv["allow"]);
       if (kv.count("stall")) run().expect_stall = to_int(kv["stall"]);
+      if (kv.count("fullness")) run().expect_fullness = to_int(kv["fullness"]);
       if (kv.count("modes")) run().require_modes = mode_list(kv["modes"]);
     } else if (cmd == "sweep") {
       sweep(key_values(w, 1));

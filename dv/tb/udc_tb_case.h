@@ -57,10 +57,12 @@ struct RunSpec {
   bool measure_stall = false;
   bool measure_timeline = false;
   bool measure_psnr = false;
+  bool measure_first_groups = false;
   double psnr_target = 0;  // dB, 0 when the run has no target
   uint32_t irq_required = 0;
   uint32_t irq_allowed = 0;  // may be set beyond the defaults
   long expect_stall = -1;    // stall cycles the run must show
+  int expect_fullness = 0;   // percent of the headroom every flat-to-busy slice must reach
   int commit_poll_gap = 0;
 };
 

@@ -273,6 +273,54 @@ void check_output(const std::vector<ExpectedFrame>& expected, const std::vector<
           rep.fail(tag + "slice mux words exceed SB");
       }
 
+      // First group of every slice: its QP and mode, and pixel 0 as the design and its source have it
+      if (opt.measure_first_groups) {
+        for (const udc::SliceResult& s : dec.slices) {
+          if (s.groups.empty()) continue;
+          const udc::GroupTrace& tr = s.groups.front();
+          std::ostringstream os;
+          os << tag << "first group of slice row " << s.row << " column " << s.col << ": QP " << tr.qp << ", mode "
+             << udc::mode_name(tr.mode) << ", flat " << tr.flat << ", pixel 0 reconstructed";
+          for (int c = 0; c < udc::kNumComp; ++c)
+            if (tr.present[static_cast<size_t>(c)]) os << " " << tr.rec[static_cast<size_t>(c)][0];
+          rep.note(os.str());
+        }
+      }
+
+      // Occupancy after the first flat-to-busy change of every slice, as F(n) = C(n) - R(n - K)
+      // against its headroom cap(n) - R(n - K), from the decoder's trace of the design's bits.
+      if (opt.expect_fullness > 0) {
+        for (const udc::SliceResult& s : dec.slices) {
+          size_t change = 0;
+          for (size_t n = 1; n < s.groups.size() && change == 0; ++n)
+            if (s.groups[n - 1].flat && !s.groups[n].flat) change = n;
+          if (change == 0) continue;
+          const udc::GroupTrace& at = s.groups[change];
+          size_t peak = change;
+          double peak_ratio = -1;
+          for (size_t n = change; n < s.groups.size(); ++n) {
+            const udc::GroupTrace& tr = s.groups[n];
+            const int room = tr.cap - tr.R_K;
+            if (room <= 0) continue;
+            const double ratio = static_cast<double>(tr.C - tr.R_K) / room;
+            if (ratio > peak_ratio) {
+              peak_ratio = ratio;
+              peak = n;
+            }
+          }
+          const udc::GroupTrace& top = s.groups[peak];
+          std::ostringstream os;
+          os << tag << "slice row " << s.row << " column " << s.col << ": busy after flat at line " << at.tag.line
+             << " group " << at.tag.group << ", F " << at.C - at.R_K << " of " << at.cap - at.R_K
+             << "; peak F " << top.C - top.R_K << " of " << top.cap - top.R_K << " ("
+             << static_cast<int>(100.0 * peak_ratio) << "%) at line " << top.tag.line << " group " << top.tag.group
+             << ", QP " << top.qp;
+          rep.note(os.str());
+          if (100.0 * peak_ratio < opt.expect_fullness)
+            rep.fail(os.str() + ", below " + std::to_string(opt.expect_fullness) + "%");
+        }
+      }
+
       const udc::CodedPicture src = udc::to_coded(e.cfg, e.picture);
       long rec_bad = 0;
       long comp_bad = 0;

@@ -24,6 +24,8 @@ struct CheckOptions {
   bool measure_latency = false;
   bool measure_psnr = false;
   double psnr_target = 0;
+  int expect_fullness = 0;
+  bool measure_first_groups = false;
   udc::ImplSupports impl;
   std::string out_dir;
   std::string ffmpeg = "ffmpeg";

@@ -16,7 +16,7 @@ namespace udc_tb {
 
 namespace {
 
-constexpr size_t kMaxMessages = 12;
+constexpr size_t kMaxMessages = 48;
 constexpr int kResetCycles = 8;
 constexpr int kDeriveTimeout = 20000;
 constexpr long kProgressLimit = 200000;
@@ -446,6 +446,8 @@ void Runner::finish() {
   opt.measure_latency = run_.check_latency || run_.measure_timeline;
   opt.measure_psnr = run_.measure_psnr;
   opt.psnr_target = run_.psnr_target;
+  opt.expect_fullness = run_.expect_fullness;
+  opt.measure_first_groups = run_.measure_first_groups;
   opt.impl = settings_.impl;
   opt.out_dir = settings_.out_dir;
   opt.ffmpeg = settings_.ffmpeg;
