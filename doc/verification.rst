@@ -105,13 +105,47 @@ must be taken exactly ``D_prev - D`` cycles after that cycle.
 Both runs share the configuration and input timing up to the broken frame's
 end, so the padding ends in the same cycle.
 
+Corner cases
+~~~~~~~~~~~~
+
+Each corner case of the requirements has a named test whose log shows that
+the case happened.
+
+=============================================  =================================
+Case                                           Test and what its log shows
+=============================================  =================================
+first group of a slice, every column and row   ``slice_first_groups`` (4:4:4,
+                                               one to four columns, four slice
+                                               rows, first-line offsets),
+                                               ``slice_first_groups_subsampled``,
+                                               ``slice_first_groups_tools``:
+                                               QP, mode and pixel 0 of every
+                                               slice's first group
+busy region after a flat one, buffer nearly    ``busy_after_flat``: ``F(n)``
+full                                           against ``cap(n) - R(n - K)``
+                                               at each slice's first
+                                               flat-to-busy change and its
+                                               peak, which must reach 90%
+4:2:0 with an odd line count                   ``chroma_420`` (one slice row of
+                                               odd height and three rows)
+register write mid-frame                       ``commit_mid_frame``: each frame
+                                               matches the model under its own
+                                               set, header included
+link backpressure at the end of a line         ``backpressure_line_end``
+=============================================  =================================
+
 Unit testbenches
 ----------------
 
 Only the hardest units have their own testbench, driven with values from the
 model: the rate controller (``dv/unit/rc``), the predictor with its line store
-(``dv/unit/loop``) and the substream multiplexer with the rate buffer
-(``dv/unit/smux``).
+and colour history (``dv/unit/loop``), the substream multiplexer with the rate
+buffer (``dv/unit/smux``), the index colour history (``dv/unit/ich``, against
+the model's history search and update) and block prediction (``dv/unit/bp``,
+against the model's BP decision). The history and BP benches fail a run that
+never reached one of their listed cases (every index range, a hit at every QP,
+padded groups, two and three equal colours in a group; every vector from 3 to
+32, ties, equal BP and MAP costs, first lines and gating).
 
 Mutants
 -------
@@ -128,11 +162,14 @@ with the command that proves it (``equiv.sh``, about ten minutes each, not run
 in CI). At most two survivors are waived, in ``waivers.txt``, each with its
 reason.
 
-The rate buffer's rows are not in CI although its unit test passes. Its mutant
-m05 (the fetch stops packing the next slice's first bytes into the row that ends
-a slice) survives every unit and top-level test, eqy has not been run on it, and
-both waivers are taken by m02 and m21. The rate buffer joins CI once m05 has a
-test that kills it or a proof.
+Every unit's rows run in CI. The rate buffer's mutant m05 (the fetch stops
+packing the next slice's first bytes into the row that ends a slice) survived
+every test until ``unit/smux`` checked the offer on every link type against
+the bytes due, with slices that end off an 8-byte boundary (``mux_odd_ends``).
+Rows whose line was removed by later design changes (m08, m17, m25) left the
+table, three rows were drawn to replace them, and four rows each were drawn
+for the colour history and block prediction with ``--unit``. Rows of the rate
+controller follow their lines into ``udc_rc_pkg.sv`` after its split.
 
 Not run yet
 -----------
