@@ -343,6 +343,22 @@ int Verdict::finish() {
 }
 
 // COMMAND LINE
+void pack_group(Bits& bits, const Tag& tag, const std::array<udc::Pixel, udc::kGroupPix>& pixels) {
+  bits.set(udc::kGroupPix * kPixelBits, kTagBits, pack_tag(tag));
+  pack_pixels(bits, pixels);
+}
+
+int group_spacing(const udc::GroupTag& tag, int short_percent, int gap_percent, std::mt19937_64& rng) {
+  int spacing = udc::kGroupPix;
+  if (tag.line_last) {
+    spacing = tag.last_pix + 1;
+    if (static_cast<int>(rng() % 100) >= short_percent) spacing += static_cast<int>(rng() % 3);
+  }
+  if (static_cast<int>(rng() % 100) < gap_percent)
+    spacing += (rng() % 8 == 0) ? 20 + static_cast<int>(rng() % 40) : 1 + static_cast<int>(rng() % 4);
+  return spacing;
+}
+
 Args parse_args(int argc, char** argv) {
   Args args;
   for (int i = 1; i < argc; ++i) {

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -145,6 +146,23 @@ uint32_t pack_tag(const Tag& tag);
 Tag unpack_tag(uint64_t bits);
 std::string tag_text(const Tag& tag);
 
+// PORT PACKING
+// Pixel p of a group or window port at p x kPixelBits, component 0 lowest.
+template <size_t N>
+void pack_pixels(Bits& bits, const std::array<udc::Pixel, N>& pixels) {
+  for (size_t p = 0; p < N; ++p)
+    for (int c = 0; c < udc::kNumComp; ++c)
+      bits.set(static_cast<int>(p) * kPixelBits + c * kSampleBits, kSampleBits, pixels[p][static_cast<size_t>(c)]);
+}
+
+// A udc_sgroup_t: the tag above the three pixels
+void pack_group(Bits& bits, const Tag& tag, const std::array<udc::Pixel, udc::kGroupPix>& pixels);
+
+// Cycles from a group to the next under the front end's cadence: three inside a
+// line, the real pixels at a line end (shortest in short_percent of line changes),
+// and extra idle cycles before gap_percent of groups.
+int group_spacing(const udc::GroupTag& tag, int short_percent, int gap_percent, std::mt19937_64& rng);
+
 // Tags of slice `slice_row` of a frame, in group order
 std::vector<Tag> slice_tags(const udc::Derived& drv, const udc::SlicePlan& plan, int set_id, int slice_row,
                             int slice_rows);
@@ -223,5 +241,33 @@ class Clock {
 };
 
 std::unique_ptr<VerilatedContext> make_context(int argc, char** argv, uint64_t seed);
+
+// MAIN
+// Lists the scenarios or runs the one named on the command line on a new model of Top.
+template <typename Top, typename Test, typename Scenario>
+int run_scenario_main(int argc, char** argv, const char* unit, const std::vector<Scenario>& list) {
+  const Args args = parse_args(argc, argv);
+  if (args.list) {
+    for (const Scenario& sc : list) std::printf("%s\n", sc.name.c_str());
+    return 0;
+  }
+  for (const Scenario& sc : list) {
+    if (sc.name != args.scenario) continue;
+    auto ctx = make_context(argc, argv, args.seed);
+    auto top = std::make_unique<Top>(ctx.get());
+    Test test(sc, args, top.get(), ctx.get());
+    int code;
+    try {
+      code = test.run();
+    } catch (const std::exception& e) {
+      std::printf("FAIL %s/%s: %s\n", unit, sc.name.c_str(), e.what());
+      code = 1;
+    }
+    top->final();
+    return code;
+  }
+  std::fprintf(stderr, "unknown scenario %s\n", args.scenario.c_str());
+  return 2;
+}
 
 }  // namespace udc_unit

@@ -456,10 +456,7 @@ int IchTest::run() {
     // GROUP ISSUE
     if (next < total && static_cast<long>(cycle) >= earliest) {
       const Group& g = groups_[next];
-      group_bits.set(udc::kGroupPix * kPixelBits, kTagBits, pack_tag(g.tag));
-      for (int j = 0; j < udc::kGroupPix; ++j)
-        for (int c = 0; c < udc::kNumComp; ++c)
-          group_bits.set(j * kPixelBits + c * kSampleBits, kSampleBits, g.src[j][c]);
+      pack_group(group_bits, g.tag, g.src);
       top_->ife_ich_group_valid = 1;
       to_port(top_->ife_ich_group, group_bits);
       window_due[cycle + 2] = next;
@@ -468,14 +465,7 @@ int IchTest::run() {
       rec_due[cycle + 7] = next;
 
       // front-end cadence, with the shortest line change most of the time
-      int spacing = udc::kGroupPix;
-      if (g.tag.group.line_last) {
-        spacing = g.tag.group.last_pix + 1;
-        if (static_cast<int>(rng_() % 100) >= sc_.short_percent) spacing += static_cast<int>(rng_() % 3);
-      }
-      if (static_cast<int>(rng_() % 100) < sc_.gap_percent)
-        spacing += (rng_() % 8 == 0) ? 20 + static_cast<int>(rng_() % 40) : 1 + static_cast<int>(rng_() % 4);
-      earliest = static_cast<long>(cycle) + spacing;
+      earliest = static_cast<long>(cycle) + group_spacing(g.tag.group, sc_.short_percent, sc_.gap_percent, rng_);
       ++next;
     }
 
@@ -483,9 +473,7 @@ int IchTest::run() {
     auto window = window_due.find(cycle);
     if (window != window_due.end()) {
       const Group& g = groups_[window->second];
-      for (int d = 0; d < udc::kAboveWindow; ++d)
-        for (int c = 0; c < udc::kNumComp; ++c)
-          window_bits.set(d * kPixelBits + c * kSampleBits, kSampleBits, g.above[d][c]);
+      pack_pixels(window_bits, g.above);
       top_->lbuf_ich_above_valid = 1;
       to_port(top_->lbuf_ich_above, window_bits);
       window_due.erase(window);
@@ -499,9 +487,7 @@ int IchTest::run() {
     auto rec = rec_due.find(cycle);
     if (rec != rec_due.end()) {
       const Group& g = groups_[rec->second];
-      for (int j = 0; j < udc::kGroupPix; ++j)
-        for (int c = 0; c < udc::kNumComp; ++c)
-          rec_bits.set(j * kPixelBits + c * kSampleBits, kSampleBits, g.rec[j][c]);
+      pack_pixels(rec_bits, g.rec);
       top_->pred_ich_rec_valid = 1;
       top_->pred_ich_rec_tag = pack_tag(g.tag);
       to_port(top_->pred_ich_rec_pix, rec_bits);
@@ -535,27 +521,5 @@ int IchTest::run() {
 }  // namespace
 
 int main(int argc, char** argv) {
-  const Args args = parse_args(argc, argv);
-  const std::vector<Scenario> list = scenarios();
-  if (args.list) {
-    for (const Scenario& sc : list) std::printf("%s\n", sc.name.c_str());
-    return 0;
-  }
-  for (const Scenario& sc : list) {
-    if (sc.name != args.scenario) continue;
-    auto ctx = make_context(argc, argv, args.seed);
-    auto top = std::make_unique<Vudc_ich_tb>(ctx.get());
-    IchTest test(sc, args, top.get(), ctx.get());
-    int code;
-    try {
-      code = test.run();
-    } catch (const std::exception& e) {
-      std::printf("FAIL ich/%s: %s\n", sc.name.c_str(), e.what());
-      code = 1;
-    }
-    top->final();
-    return code;
-  }
-  std::fprintf(stderr, "unknown scenario %s\n", args.scenario.c_str());
-  return 2;
+  return run_scenario_main<Vudc_ich_tb, IchTest>(argc, argv, "ich", scenarios());
 }

@@ -433,24 +433,14 @@ int LoopTest::run() {
     }
     if (issue) {
       const Expected& e = groups_[next];
-      group_bits.set(udc::kGroupPix * kPixelBits, kTagBits, pack_tag(e.tag));
-      for (int j = 0; j < udc::kGroupPix; ++j)
-        for (int c = 0; c < udc::kNumComp; ++c)
-          group_bits.set(j * kPixelBits + c * kSampleBits, kSampleBits, e.pix[j][c]);
+      pack_group(group_bits, e.tag, e.pix);
       top_->ife_core_group_valid = 1;
       to_port(top_->ife_core_group, group_bits);
       await_request_.push_back(next);
       await_exit_.push_back(next);
 
       // front-end cadence, with the shortest line change most of the time
-      int spacing = udc::kGroupPix;
-      if (e.tag.group.line_last) {
-        spacing = e.tag.group.last_pix + 1;
-        if (static_cast<int>(rng_() % 100) >= sc_.short_percent) spacing += static_cast<int>(rng_() % 3);
-      }
-      if (static_cast<int>(rng_() % 100) < sc_.gap_percent)
-        spacing += (rng_() % 8 == 0) ? 20 + static_cast<int>(rng_() % 40) : 1 + static_cast<int>(rng_() % 4);
-      earliest = static_cast<long>(cycle) + spacing;
+      earliest = static_cast<long>(cycle) + group_spacing(e.tag.group, sc_.short_percent, sc_.gap_percent, rng_);
       ++next;
     }
 
@@ -493,27 +483,5 @@ int LoopTest::run() {
 }  // namespace
 
 int main(int argc, char** argv) {
-  const Args args = parse_args(argc, argv);
-  const std::vector<Scenario> list = scenarios();
-  if (args.list) {
-    for (const Scenario& sc : list) std::printf("%s\n", sc.name.c_str());
-    return 0;
-  }
-  for (const Scenario& sc : list) {
-    if (sc.name != args.scenario) continue;
-    auto ctx = make_context(argc, argv, args.seed);
-    auto top = std::make_unique<Vudc_loop_tb>(ctx.get());
-    LoopTest test(sc, args, top.get(), ctx.get());
-    int code;
-    try {
-      code = test.run();
-    } catch (const std::exception& e) {
-      std::printf("FAIL loop/%s: %s\n", sc.name.c_str(), e.what());
-      code = 1;
-    }
-    top->final();
-    return code;
-  }
-  std::fprintf(stderr, "unknown scenario %s\n", args.scenario.c_str());
-  return 2;
+  return run_scenario_main<Vudc_loop_tb, LoopTest>(argc, argv, "loop", scenarios());
 }

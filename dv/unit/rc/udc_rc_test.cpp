@@ -461,27 +461,5 @@ int RcTest::run() {
 }  // namespace
 
 int main(int argc, char** argv) {
-  const Args args = parse_args(argc, argv);
-  const std::vector<Scenario> list = scenarios();
-  if (args.list) {
-    for (const Scenario& sc : list) std::printf("%s\n", sc.name.c_str());
-    return 0;
-  }
-  for (const Scenario& sc : list) {
-    if (sc.name != args.scenario) continue;
-    auto ctx = make_context(argc, argv, args.seed);
-    auto top = std::make_unique<Vudc_rc_tb>(ctx.get());
-    RcTest test(sc, args, top.get(), ctx.get());
-    int code;
-    try {
-      code = test.run();
-    } catch (const std::exception& e) {
-      std::printf("FAIL rc/%s: %s\n", sc.name.c_str(), e.what());
-      code = 1;
-    }
-    top->final();
-    return code;
-  }
-  std::fprintf(stderr, "unknown scenario %s\n", args.scenario.c_str());
-  return 2;
+  return run_scenario_main<Vudc_rc_tb, RcTest>(argc, argv, "rc", scenarios());
 }

@@ -749,27 +749,5 @@ int MuxTest::run() {
 }  // namespace
 
 int main(int argc, char** argv) {
-  const Args args = parse_args(argc, argv);
-  const std::vector<Scenario> list = scenarios();
-  if (args.list) {
-    for (const Scenario& sc : list) std::printf("%s\n", sc.name.c_str());
-    return 0;
-  }
-  for (const Scenario& sc : list) {
-    if (sc.name != args.scenario) continue;
-    auto ctx = make_context(argc, argv, args.seed);
-    auto top = std::make_unique<Vudc_mux_tb>(ctx.get());
-    MuxTest test(sc, args, top.get(), ctx.get());
-    int code;
-    try {
-      code = test.run();
-    } catch (const std::exception& e) {
-      std::printf("FAIL smux/%s: %s\n", sc.name.c_str(), e.what());
-      code = 1;
-    }
-    top->final();
-    return code;
-  }
-  std::fprintf(stderr, "unknown scenario %s\n", args.scenario.c_str());
-  return 2;
+  return run_scenario_main<Vudc_mux_tb, MuxTest>(argc, argv, "smux", scenarios());
 }
