@@ -26,16 +26,18 @@ package udc_ram_pkg;
     return rows * columns * tile_cost;
   endfunction
 
-  // Lowest index wins a tie.
-  function automatic int udc_cheapest_sp_macro(int depth, int width);
+  // Lowest index wins a tie. The tables are passed as open arrays, so the
+  // single-port and register file tables share the one search.
+  function automatic int udc_cheapest_macro(int depth, int width, int macro_depth[],
+                                            int macro_width[], int macro_cost[]);
     int best;
     int best_cost;
     int cost;
     best = 0;
-    best_cost = udc_tiling_cost(depth, width, SpMacroDepth[0], SpMacroWidth[0], SpMacroCost[0]);
-    for (int index = 1; index < SpMacros; index++) begin
-      cost = udc_tiling_cost(depth, width, SpMacroDepth[index], SpMacroWidth[index],
-                             SpMacroCost[index]);
+    best_cost = udc_tiling_cost(depth, width, macro_depth[0], macro_width[0], macro_cost[0]);
+    for (int index = 1; index < macro_cost.size(); index++) begin
+      cost =
+          udc_tiling_cost(depth, width, macro_depth[index], macro_width[index], macro_cost[index]);
       if (cost < best_cost) begin
         best = index;
         best_cost = cost;
@@ -44,22 +46,12 @@ package udc_ram_pkg;
     return best;
   endfunction
 
+  function automatic int udc_cheapest_sp_macro(int depth, int width);
+    return udc_cheapest_macro(depth, width, SpMacroDepth, SpMacroWidth, SpMacroCost);
+  endfunction
+
   function automatic int udc_cheapest_regfile_macro(int depth, int width);
-    int best;
-    int best_cost;
-    int cost;
-    best = 0;
-    best_cost = udc_tiling_cost(depth, width, RegfileMacroDepth[0], RegfileMacroWidth[0],
-                                RegfileMacroCost[0]);
-    for (int index = 1; index < RegfileMacros; index++) begin
-      cost = udc_tiling_cost(depth, width, RegfileMacroDepth[index], RegfileMacroWidth[index],
-                             RegfileMacroCost[index]);
-      if (cost < best_cost) begin
-        best = index;
-        best_cost = cost;
-      end
-    end
-    return best;
+    return udc_cheapest_macro(depth, width, RegfileMacroDepth, RegfileMacroWidth, RegfileMacroCost);
   endfunction
 
 endpackage
