@@ -43,6 +43,24 @@ module udc_stat
   localparam int unsigned StuffSumW = StuffW + $clog2(NumCores);
   localparam int unsigned QpCountW = $clog2(NumCores + 1);
 
+  // BIN INCREMENT
+  // The count is added with a ripple carry. The adder map would build a
+  // Kogge-Stone tree for each of the 46 bins, and the ripple fits the period.
+  function automatic logic [HistW-1:0] add_count(input logic [HistW-1:0] base,
+                                                 input logic [QpCountW-1:0] count);
+    logic [HistW-1:0] addend;
+    logic [HistW-1:0] sum;
+    logic             carry;
+
+    addend = HistW'(count);
+    carry  = 1'b0;
+    for (int unsigned i = 0; i < HistW; i++) begin
+      sum[i] = base[i] ^ addend[i] ^ carry;
+      carry  = (base[i] & addend[i]) | (carry & (base[i] ^ addend[i]));
+    end
+    return sum;
+  endfunction
+
   // EVENT REGISTERS
   logic       [NumCores-1:0] group_valid_q1;
   udc_gstat_t [NumCores-1:0] group_q1;
@@ -89,14 +107,10 @@ module udc_stat
   // PER-SET SUMS
   // All four cores can report in one cycle, so each set gets an adder tree
   // and a count per QP bin.
-  logic [NumSets-1:0][ BitsSumW-1:0]               bits_sum_d;
-  logic [NumSets-1:0][StuffSumW-1:0]               stuff_sum_d;
-  logic [NumSets-1:0][    NumQp-1:0][QpCountW-1:0] qp_count_d;
-  logic [NumSets-1:0]                              set_event_d;
-  logic [NumSets-1:0][ BitsSumW-1:0]               bits_sum_q2;
-  logic [NumSets-1:0][StuffSumW-1:0]               stuff_sum_q2;
-  logic [NumSets-1:0][    NumQp-1:0][QpCountW-1:0] qp_count_q2;
-  logic [NumSets-1:0]                              set_event_q2;
+  logic [NumSets-1:0][ BitsSumW-1:0]               bits_sum;
+  logic [NumSets-1:0][StuffSumW-1:0]               stuff_sum;
+  logic [NumSets-1:0][    NumQp-1:0][QpCountW-1:0] qp_count;
+  logic [NumSets-1:0]                              set_event;
   logic                                            frame_done_q2;
   logic                                            frame_set_q2;
   logic [  StatW-1:0]                              frame_bytes_q2;
@@ -107,36 +121,20 @@ module udc_stat
       for (int unsigned core = 0; core < NumCores; core++) begin
         hit[core] = group_valid_q1[core] && (group_q1[core].set_id == 1'(set));
       end
-      bits_sum_d[set]  = '0;
-      stuff_sum_d[set] = '0;
+      bits_sum[set]  = '0;
+      stuff_sum[set] = '0;
       for (int unsigned core = 0; core < NumCores; core++) begin
-        bits_sum_d[set]  = bits_sum_d[set] + (hit[core] ? BitsSumW'(group_q1[core].bits) : '0);
-        stuff_sum_d[set] = stuff_sum_d[set] + (hit[core] ? StuffSumW'(group_q1[core].stuff) : '0);
+        bits_sum[set]  = bits_sum[set] + (hit[core] ? BitsSumW'(group_q1[core].bits) : '0);
+        stuff_sum[set] = stuff_sum[set] + (hit[core] ? StuffSumW'(group_q1[core].stuff) : '0);
       end
       for (int unsigned qp = 0; qp < NumQp; qp++) begin
-        qp_count_d[set][qp] = '0;
+        qp_count[set][qp] = '0;
         for (int unsigned core = 0; core < NumCores; core++) begin
-          qp_count_d[set][qp] = qp_count_d[set][qp] +
+          qp_count[set][qp] = qp_count[set][qp] +
               QpCountW'(hit[core] && (group_q1[core].qp == QpW'(qp)));
         end
       end
-      set_event_d[set] = |hit;
-    end
-  end
-
-  // The sums return to zero after the last event, because a frame done adds
-  // them without looking at set_event_q2.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      set_event_q2 <= '0;
-      bits_sum_q2  <= '0;
-      stuff_sum_q2 <= '0;
-      qp_count_q2  <= '0;
-    end else if ((|group_valid_q1) || (|set_event_q2)) begin
-      set_event_q2 <= set_event_d;
-      bits_sum_q2  <= bits_sum_d;
-      stuff_sum_q2 <= stuff_sum_d;
-      qp_count_q2  <= qp_count_d;
+      set_event[set] = |hit;
     end
   end
 
@@ -159,39 +157,46 @@ module udc_stat
   end
 
   // ACCUMULATORS
-  // A frame's done travels with the group events, so events of the same
-  // cycle are still counted in the frame that ends.
+  // Events of the cycle before a frame done are already in the accumulators
+  // when it reaches stage 2, so the frame registers copy them unchanged.
+  // Events in the cycle of the copy start the set's next frame.
   logic [NumSets-1:0][StatW-1:0]            acc_bits_q;
   logic [NumSets-1:0][StatW-1:0]            acc_stuff_q;
   logic [NumSets-1:0][NumQp-1:0][HistW-1:0] acc_hist_q;
-  logic [NumSets-1:0][StatW-1:0]            acc_bits_sum;
-  logic [NumSets-1:0][StatW-1:0]            acc_stuff_sum;
-  logic [NumSets-1:0][NumQp-1:0][HistW-1:0] acc_hist_sum;
   logic [NumSets-1:0]                       set_done;
 
   for (genvar set = 0; set < NumSets; set++) begin : gen_set
+    logic [StatW-1:0] bits_base;
+    logic [StatW-1:0] stuff_base;
+
     assign set_done[set] = frame_done_q2 && (frame_set_q2 == 1'(set));
-    assign acc_bits_sum[set] = acc_bits_q[set] + StatW'(bits_sum_q2[set]);
-    assign acc_stuff_sum[set] = acc_stuff_q[set] + StatW'(stuff_sum_q2[set]);
+    assign bits_base     = set_done[set] ? '0 : acc_bits_q[set];
+    assign stuff_base    = set_done[set] ? '0 : acc_stuff_q[set];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         acc_bits_q[set]  <= '0;
         acc_stuff_q[set] <= '0;
-      end else if (set_done[set] || set_event_q2[set]) begin
-        acc_bits_q[set]  <= set_done[set] ? '0 : acc_bits_sum[set];
-        acc_stuff_q[set] <= set_done[set] ? '0 : acc_stuff_sum[set];
+      end else if (set_done[set] || set_event[set]) begin
+        acc_bits_q[set]  <= bits_base + StatW'(bits_sum[set]);
+        acc_stuff_q[set] <= stuff_base + StatW'(stuff_sum[set]);
       end
     end
 
     for (genvar qp = 0; qp < NumQp; qp++) begin : gen_bin
-      assign acc_hist_sum[set][qp] = acc_hist_q[set][qp] + HistW'(qp_count_q2[set][qp]);
+      logic [HistW-1:0] hist_base;
+      logic [HistW-1:0] hist_next;
+      logic             hist_en;
+
+      assign hist_base = set_done[set] ? '0 : acc_hist_q[set][qp];
+      assign hist_next = add_count(hist_base, qp_count[set][qp]);
+      assign hist_en   = set_done[set] || (qp_count[set][qp] != '0);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           acc_hist_q[set][qp] <= '0;
-        end else if (set_done[set] || (set_event_q2[set] && (qp_count_q2[set][qp] != '0))) begin
-          acc_hist_q[set][qp] <= set_done[set] ? '0 : acc_hist_sum[set][qp];
+        end else if (hist_en) begin
+          acc_hist_q[set][qp] <= hist_next;
         end
       end
     end
@@ -214,9 +219,9 @@ module udc_stat
     end else if (frame_done_q2) begin
       frame_count_q <= frame_count_q + StatW'(1);
       frame_bytes_q <= frame_bytes_q2;
-      frame_bits_q  <= acc_bits_sum[frame_set_q2];
-      frame_stuff_q <= acc_stuff_sum[frame_set_q2];
-      qp_hist_q     <= acc_hist_sum[frame_set_q2];
+      frame_bits_q  <= acc_bits_q[frame_set_q2];
+      frame_stuff_q <= acc_stuff_q[frame_set_q2];
+      qp_hist_q     <= acc_hist_q[frame_set_q2];
     end
   end
 
