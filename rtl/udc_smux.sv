@@ -22,6 +22,7 @@ module udc_smux
   localparam int FifoPtrW = $clog2(FifoWords) + 1;
   localparam int WindowWords = 16;
   localparam int WindowW = $clog2(WindowWords + 1);
+  localparam int WindowSlotW = $clog2(WindowWords);
   localparam int LenDepth = 32;
   localparam int LenPtrW = $clog2(LenDepth) + 1;
   localparam int StepDepth = 32;
@@ -59,23 +60,25 @@ module udc_smux
   logic [NumSubstreams-1:0]                             fifo_last_valid;
   logic [NumSubstreams-1:0][FifoPtrW-1:0]               fifo_last_offset;
   logic [NumSubstreams-1:0][   Lanes-1:0][MuxWordW-1:0] fifo_head;
+  logic [NumSubstreams-1:0][   Lanes-1:0][MuxWordW-1:0] fifo_popped;
 
   for (genvar sub = 0; sub < NumSubstreams; sub++) begin : gen_fifo
     udc_smux_fifo #(
         .Words      (FifoWords),
         .WindowWords(WindowWords)
     ) u_fifo (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .push_count (ec_smux_count[sub]),
-        .push_words (ec_smux_words[sub]),
-        .push_last  (ec_smux_word_last[sub]),
-        .pop_count  (fifo_pop[sub]),
-        .fill       (fifo_fill[sub]),
-        .avail      (fifo_avail[sub]),
-        .last_valid (fifo_last_valid[sub]),
-        .last_offset(fifo_last_offset[sub]),
-        .head_words (fifo_head[sub])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .push_count  (ec_smux_count[sub]),
+        .push_words  (ec_smux_words[sub]),
+        .push_last   (ec_smux_word_last[sub]),
+        .pop_count   (fifo_pop[sub]),
+        .fill        (fifo_fill[sub]),
+        .avail       (fifo_avail[sub]),
+        .last_valid  (fifo_last_valid[sub]),
+        .last_offset (fifo_last_offset[sub]),
+        .head_words  (fifo_head[sub]),
+        .popped_words(fifo_popped[sub])
     );
   end
 
@@ -123,7 +126,6 @@ module udc_smux
   // which the request rule keeps in 0 to 15 after every step.
   logic  [    MuxDelayW-1:0]                 step_mux_delay;
   logic  [       MaxSeW-1:0]                 step_max_se;
-  logic  [              1:0]                 step_subs;
   logic                                      step_initial_q;
   logic  [NumSubstreams-1:0][   FunnelW-1:0] funnel_q;
   logic                                      hold_valid_q;
@@ -145,44 +147,57 @@ module udc_smux
   logic                                      sq_space;
   logic                                      engine_en;
 
-  // The set fields are copied per set, which takes the configuration
-  // registers off the step path. The copy is current well before a core
-  // reads a newly written set.
-  logic  [    MuxDelayW-1:0]                 set_mux_delay_q[2];
-  logic  [       MaxSeW-1:0]                 set_max_se_q   [2];
-  logic  [              1:0]                 set_subs_q     [2];
+  // The set fields and what the first step derives from them are kept per
+  // set, which takes the configuration registers off the step path. The copy
+  // is current well before a core reads a newly written set.
+  logic  [    MuxDelayW-1:0]                 set_mux_delay_q [2];
+  logic  [       MaxSeW-1:0]                 set_max_se_q    [2];
+  logic  [NumSubstreams-1:0]                 set_active_q    [2];
+  logic  [   WordCountW-1:0]                 set_init_words_q[2];
 
   for (genvar set = 0; set < 2; set++) begin : gen_set
+    logic [NumSubstreams-1:0] active;
+    logic [   WordCountW-1:0] words;
+
+    always_comb begin
+      for (int sub = 0; sub < NumSubstreams; sub++) begin
+        active[sub] = 2'(sub) < cfg_sets[set].active_substreams;
+      end
+    end
+
+    assign words = WordCountW'((SpanW'(cfg_sets[set].max_se) + SpanW'(MuxWordW - 1)) >> 4);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        set_mux_delay_q[set] <= '0;
-        set_max_se_q[set]    <= '0;
-        set_subs_q[set]      <= '0;
+        set_mux_delay_q[set]  <= '0;
+        set_max_se_q[set]     <= '0;
+        set_active_q[set]     <= '0;
+        set_init_words_q[set] <= '0;
       end else begin
-        set_mux_delay_q[set] <= cfg_sets[set].mux_delay;
-        set_max_se_q[set]    <= cfg_sets[set].max_se;
-        set_subs_q[set]      <= cfg_sets[set].active_substreams;
+        set_mux_delay_q[set]  <= cfg_sets[set].mux_delay;
+        set_max_se_q[set]     <= cfg_sets[set].max_se;
+        set_active_q[set]     <= active;
+        set_init_words_q[set] <= words;
       end
     end
   end
 
   assign step_mux_delay = set_mux_delay_q[lq_head.set_id];
   assign step_max_se    = set_max_se_q[lq_head.set_id];
-  assign step_subs      = set_subs_q[lq_head.set_id];
+  assign step_active    = set_active_q[lq_head.set_id];
+  assign init_words     = set_init_words_q[lq_head.set_id];
   assign step_need      = LenPtrW'(step_mux_delay) + LenPtrW'(!step_initial_q);
   assign step_tail      = lq_ends_q != '0;
   assign step_ready     = (lq_count != '0) && (step_tail || (lq_count >= step_need));
   assign step_fire      = step_ready && sq_space;
   assign step_final     = !step_initial_q && lq_head.slice_last;
 
-  assign init_words     = WordCountW'((SpanW'(step_max_se) + SpanW'(MuxWordW - 1)) >> 4);
   assign init_funnel    = FunnelW'(0) - step_max_se[FunnelW-1:0];
 
   for (genvar sub = 0; sub < NumSubstreams; sub++) begin : gen_step
     logic [SpanW-1:0] span;
     logic             short_funnel;
 
-    assign step_active[sub] = 2'(sub) < step_subs;
     assign short_funnel = lq_head.len[sub] > SsLenW'(funnel_q[sub]);
     assign span = SpanW'(lq_head.len[sub]) - SpanW'(funnel_q[sub]) + SpanW'(MuxWordW - 1);
 
@@ -417,18 +432,25 @@ module udc_smux
   // WORD AVAILABILITY
   // A substream whose slice-last word is already at its FIFO head can always
   // serve: words after it in the same slice are zero. Otherwise the plan
-  // waits until enough words are at the head.
+  // waits until enough words are at the head. Only a slice-last word inside
+  // the window can matter, so its offset is compared in window bits.
+  logic [NumSubstreams-1:0]                  last_near;
+  logic [NumSubstreams-1:0][WindowSlotW-1:0] last_slot;
+
   for (genvar sub = 0; sub < NumSubstreams; sub++) begin : gen_avail
+    assign last_near[sub] = fifo_last_valid[sub] &&
+        (fifo_last_offset[sub][FifoPtrW-1:WindowSlotW] == '0);
+    assign last_slot[sub] = fifo_last_offset[sub][WindowSlotW-1:0];
     assign sub_ok[sub] = done_q[sub] || (WindowW'(sub_need[sub]) <= fifo_avail[sub]) ||
-        (fifo_last_valid[sub] && (fifo_last_offset[sub] < FifoPtrW'(fifo_avail[sub])));
-    assign sub_last_hit[sub] = !done_q[sub] && fifo_last_valid[sub] &&
-        (fifo_last_offset[sub] < FifoPtrW'(sub_need[sub]));
+        (last_near[sub] && (WindowW'(last_slot[sub]) < fifo_avail[sub]));
+    assign sub_last_hit[sub] = !done_q[sub] && last_near[sub] &&
+        (WindowW'(last_slot[sub]) < WindowW'(sub_need[sub]));
 
     always_comb begin
       if (!plan_go || done_q[sub]) begin
         fifo_pop[sub] = '0;
       end else if (sub_last_hit[sub]) begin
-        fifo_pop[sub] = (LaneW + 1)'(fifo_last_offset[sub]) + (LaneW + 1)'(1);
+        fifo_pop[sub] = (LaneW + 1)'(last_slot[sub]) + (LaneW + 1)'(1);
       end else begin
         fifo_pop[sub] = sub_need[sub];
       end
@@ -436,8 +458,8 @@ module udc_smux
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_zero
-    assign lane_zero[lane] = done_q[lane_sub[lane]] || (fifo_last_valid[lane_sub[lane]] &&
-        (FifoPtrW'(lane_rank[lane]) > fifo_last_offset[lane_sub[lane]]));
+    assign lane_zero[lane] = done_q[lane_sub[lane]] || (last_near[lane_sub[lane]] &&
+        (WindowSlotW'(lane_rank[lane]) > last_slot[lane_sub[lane]]));
   end
 
   assign plan_go = plan_head_valid && (sub_ok == '1);
@@ -480,16 +502,15 @@ module udc_smux
   end
 
   // LANE SELECT STAGE
-  // The plan is registered with the head words it was made for, and the
-  // lanes are picked from them in the next cycle.
-  logic [          LaneW:0]                             sel_count_q;
-  logic                                                 sel_last_q;
-  logic [        Lanes-1:0][    SubW-1:0]               sel_sub_q;
-  logic [        Lanes-1:0][   LaneW-1:0]               sel_rank_q;
-  logic [        Lanes-1:0]                             sel_zero_q;
-  logic [NumSubstreams-1:0][   Lanes-1:0][MuxWordW-1:0] sel_heads_q;
-  logic                                                 sel_en;
-  logic [        Lanes-1:0][MuxWordW-1:0]               sel_words;
+  // The plan is registered, and the lanes are picked in the next cycle from
+  // the words each FIFO popped for it.
+  logic [  LaneW:0]               sel_count_q;
+  logic                           sel_last_q;
+  logic [Lanes-1:0][    SubW-1:0] sel_sub_q;
+  logic [Lanes-1:0][   LaneW-1:0] sel_rank_q;
+  logic [Lanes-1:0]               sel_zero_q;
+  logic                           sel_en;
+  logic [Lanes-1:0][MuxWordW-1:0] sel_words;
 
   assign sel_en = plan_go || (sel_count_q != '0);
 
@@ -500,19 +521,17 @@ module udc_smux
       sel_sub_q   <= '0;
       sel_rank_q  <= '0;
       sel_zero_q  <= '0;
-      sel_heads_q <= '0;
     end else if (sel_en) begin
       sel_count_q <= plan_go ? plan_count : '0;
       sel_last_q  <= plan_slice_end;
       sel_sub_q   <= lane_sub;
       sel_rank_q  <= lane_rank;
       sel_zero_q  <= lane_zero;
-      sel_heads_q <= fifo_head;
     end
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_select
-    assign sel_words[lane] = sel_zero_q[lane] ? '0 : sel_heads_q[sel_sub_q[lane]][sel_rank_q[lane]];
+    assign sel_words[lane] = sel_zero_q[lane] ? '0 : fifo_popped[sel_sub_q[lane]][sel_rank_q[lane]];
   end
 
   // OUTPUT REGISTER
@@ -542,6 +561,6 @@ module udc_smux
   // UNUSED
   // The FIFO fill is read by the bound checker only.
   logic unused_signals;
-  assign unused_signals = ^{cfg_sets, ec_smux_len.tag, fifo_fill};
+  assign unused_signals = ^{cfg_sets, ec_smux_len.tag, fifo_fill, fifo_head};
 
 endmodule

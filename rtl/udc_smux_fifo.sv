@@ -20,7 +20,8 @@ module udc_smux_fifo
     output logic [WindowW-1:0]               avail,
     output logic                             last_valid,
     output logic [   PtrW-1:0]               last_offset,
-    output logic [  Lanes-1:0][MuxWordW-1:0] head_words
+    output logic [  Lanes-1:0][MuxWordW-1:0] head_words,
+    output logic [  Lanes-1:0][MuxWordW-1:0] popped_words
 );
 
   localparam int Rows = Words / Lanes;
@@ -200,6 +201,26 @@ module udc_smux_fifo
 
     assign slot             = window_rd_q[WindowSlotW-1:0] + WindowSlotW'(lane);
     assign head_words[lane] = window_q[slot];
+  end
+
+  // POPPED WORDS
+  // A fetch lands only behind the words in the window, so the words of a pop
+  // stay in their slots for one more cycle and are read from there.
+  logic [WindowSlotW-1:0] pop_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_slot_q <= '0;
+    end else if (pop_count != '0) begin
+      pop_slot_q <= window_rd_q[WindowSlotW-1:0];
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_popped
+    logic [WindowSlotW-1:0] slot;
+
+    assign slot               = pop_slot_q + WindowSlotW'(lane);
+    assign popped_words[lane] = window_q[slot];
   end
 
   assign fill  = wr_ptr_q - fetch_ptr_q;
