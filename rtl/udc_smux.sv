@@ -249,7 +249,10 @@ module udc_smux
   end
 
   // STEP QUEUE
-  step_t                sq_mem_q      [StepDepth];
+  // Even and odd entries sit in two banks, so the two entries read past the
+  // head need one 16-way select each.
+  step_t                sq_even_q     [StepDepth/2];
+  step_t                sq_odd_q      [StepDepth/2];
   logic  [StepPtrW-1:0] sq_wr_q;
   logic  [StepPtrW-1:0] sq_rd_q;
   logic  [StepPtrW-2:0] sq_rd_next;
@@ -261,11 +264,11 @@ module udc_smux
   logic                 sq_en;
 
   always_ff @(posedge clk) begin
-    if (sq_push) begin
-      sq_mem_q[sq_wr_q[StepPtrW-2:0]] <= sq_push_entry;
+    if (sq_push && !sq_wr_q[0]) begin
+      sq_even_q[sq_wr_q[StepPtrW-2:1]] <= sq_push_entry;
     end
-    if (sq_write_back) begin
-      sq_mem_q[sq_back_addr] <= sq_back_entry;
+    if (sq_push && sq_wr_q[0]) begin
+      sq_odd_q[sq_wr_q[StepPtrW-2:1]] <= sq_push_entry;
     end
   end
 
@@ -288,7 +291,9 @@ module udc_smux
   // HEAD REGISTERS
   // The two oldest steps are kept in flops as well, so the plan does not
   // start behind the read mux of the queue. Each cycle they take the entries
-  // the pointer will name next, after this cycle's write-back and push.
+  // the pointer will name next, after this cycle's write-back and push. A
+  // write-back goes to these registers only, because the array is read two
+  // and three entries past the head and never sees the stale copy.
   step_t                sq_head_q;
   step_t                sq_next_q;
   step_t                sq_head_d;
@@ -298,16 +303,22 @@ module udc_smux
   logic  [StepPtrW-2:0] sq_rd_third;
   logic  [StepPtrW-2:0] sq_rd_fourth;
   logic  [StepPtrW-2:0] sq_push_addr;
+  logic  [StepPtrW-3:0] sq_even_index;
+  step_t                sq_even_entry;
+  step_t                sq_odd_entry;
   step_t                sq_head_kept;
   step_t                sq_next_kept;
 
   assign sq_rd_third = sq_rd_q[StepPtrW-2:0] + (StepPtrW - 1)'(2);
   assign sq_rd_fourth = sq_rd_q[StepPtrW-2:0] + (StepPtrW - 1)'(3);
   assign sq_push_addr = sq_wr_q[StepPtrW-2:0];
+  assign sq_even_index = sq_rd_third[StepPtrW-2:1] + (StepPtrW - 2)'(sq_rd_third[0]);
+  assign sq_even_entry = sq_even_q[sq_even_index];
+  assign sq_odd_entry = sq_odd_q[sq_rd_third[StepPtrW-2:1]];
   assign sq_third     = (sq_push && (sq_push_addr == sq_rd_third)) ? sq_push_entry :
-                        sq_mem_q[sq_rd_third];
+                        sq_rd_third[0] ? sq_odd_entry : sq_even_entry;
   assign sq_fourth    = (sq_push && (sq_push_addr == sq_rd_fourth)) ? sq_push_entry :
-                        sq_mem_q[sq_rd_fourth];
+                        sq_rd_third[0] ? sq_even_entry : sq_odd_entry;
 
   always_comb begin
     sq_head_kept = sq_head_q;

@@ -31,6 +31,28 @@ module udc_smux_fifo
   localparam int WindowSlotW = $clog2(WindowWords);
 
   typedef logic [Lanes-1:0][MuxWordW-1:0] row_t;
+  typedef logic [WindowWords-1:0][MuxWordW-1:0] window_t;
+
+  // WINDOW READ
+  // Four slots from a start slot. Each slot position modulo 4 first picks
+  // its row of the window, and the four words are then rotated into lane
+  // order, which is far smaller than a 16-way select per lane.
+  function automatic row_t window_read(input window_t words, input logic [WindowSlotW-1:0] start);
+    row_t column;
+    row_t lanes;
+
+    for (int j = 0; j < Lanes; j++) begin
+      logic [WindowSlotW-LaneW-1:0] row;
+
+      row = start[WindowSlotW-1:LaneW] + (WindowSlotW - LaneW)'(LaneW'(j) < start[LaneW-1:0]);
+      column[j] = words[{row, LaneW'(j)}];
+    end
+
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lanes[lane] = column[start[LaneW-1:0]+LaneW'(lane)];
+    end
+    return lanes;
+  endfunction
 
   // ROW ASSEMBLY
   // The open row is written through on every push, and words that spill into
@@ -130,7 +152,8 @@ module udc_smux_fifo
   logic [LaneW-1:0] f1_offset_q;
   logic [LaneW:0] f1_count_q;
   row_t f1_row;
-  logic [WindowWords-1:0][MuxWordW-1:0] window_q;
+  row_t f1_rotated;
+  window_t window_q;
   logic [WindowW-1:0] window_wr_q;
   logic [WindowW-1:0] window_rd_q;
   logic [WindowW-1:0] window_count;
@@ -165,21 +188,27 @@ module udc_smux_fifo
     end
   end
 
-  // words of a fetched row land behind the words already in the window
+  // Words of a fetched row land behind the words already in the window. The
+  // row is rotated once so that a slot always takes the word of its own
+  // position modulo 4.
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      f1_rotated[j] = f1_row[f1_offset_q+LaneW'(j)-window_wr_q[LaneW-1:0]];
+    end
+  end
+
   for (genvar slot = 0; slot < WindowWords; slot++) begin : gen_window
     logic [WindowSlotW-1:0] append;
-    logic [      LaneW-1:0] row_word;
     logic                   slot_we;
 
-    assign append   = WindowSlotW'(slot) - window_wr_q[WindowSlotW-1:0];
-    assign row_word = f1_offset_q + LaneW'(append);
-    assign slot_we  = f1_valid_q && (append < WindowSlotW'(f1_count_q));
+    assign append  = WindowSlotW'(slot) - window_wr_q[WindowSlotW-1:0];
+    assign slot_we = f1_valid_q && (append < WindowSlotW'(f1_count_q));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         window_q[slot] <= '0;
       end else if (slot_we) begin
-        window_q[slot] <= f1_row[row_word];
+        window_q[slot] <= f1_rotated[slot%Lanes];
       end
     end
   end
@@ -196,12 +225,7 @@ module udc_smux_fifo
     end
   end
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_head
-    logic [WindowSlotW-1:0] slot;
-
-    assign slot             = window_rd_q[WindowSlotW-1:0] + WindowSlotW'(lane);
-    assign head_words[lane] = window_q[slot];
-  end
+  assign head_words = window_read(window_q, window_rd_q[WindowSlotW-1:0]);
 
   // POPPED WORDS
   // A fetch lands only behind the words in the window, so the words of a pop
@@ -216,14 +240,9 @@ module udc_smux_fifo
     end
   end
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_popped
-    logic [WindowSlotW-1:0] slot;
+  assign popped_words = window_read(window_q, pop_slot_q);
 
-    assign slot               = pop_slot_q + WindowSlotW'(lane);
-    assign popped_words[lane] = window_q[slot];
-  end
-
-  assign fill  = wr_ptr_q - fetch_ptr_q;
+  assign fill = wr_ptr_q - fetch_ptr_q;
   assign avail = window_count;
 
   // SLICE-LAST POSITIONS
