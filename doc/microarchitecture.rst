@@ -214,6 +214,20 @@ to 4 words per cycle (``smux_rbuf_count``, ``smux_rbuf_words``, word 0 first),
 and flags the last word of a slice (``smux_rbuf_slice_last``). 4 words a cycle
 keep up with the largest group, so a request step never falls behind.
 
+The request engine and the output plan take from per-set registers, which hold
+``M``, ``maxSe``, the active substream mask and the word count of the first
+step. Each balance FIFO sits in a 128 x 64 RAM and reads rows ahead into a
+16-word window of flops, so we have:
+
+- A fetched row is rotated once, so a window slot always takes the word of its
+  own position modulo 4.
+- The plan is made on the window counts and pops the words in the same cycle.
+  The popped words stay in their slots for one more cycle, because a fetch
+  lands only behind the words in the window, and the lanes are selected from
+  there. No copy of the FIFO heads is kept.
+- A slice-last word matters only once it is inside the window, so its offset
+  is compared in window bits.
+
 Rate buffer
 ~~~~~~~~~~~
 
@@ -243,6 +257,28 @@ Status
 ``udc_stat`` keeps the sticky interrupt bits, per-frame bit counts and the QP
 histogram. Group events carry ``set_id`` and are summed per active set, and the
 sums move to the visible registers when the set's frame is done.
+
+The events of all four cores are registered once and added to the set
+accumulators in the next cycle. A frame done takes two cycles to reach the
+copy, so the events of the cycle before it are already in the accumulators,
+and the events of the copy cycle start the set's next frame. ``FRAME_DONE`` is
+set in the cycle the frame registers change, 3 cycles after
+``pkt_stat_frame_done``.
+
+The 46 histogram bins each add a count of 0 to 4 with a ripple carry. The
+adder map would build a Kogge-Stone tree per bin, and the 27-bit ripple
+fits the period with room. A shared incrementer cannot replace them, because
+four cores report up to 4/3 groups per cycle on average, and a bin cannot wait
+for its turn without delaying the frame copy.
+
+RAM wrappers
+~~~~~~~~~~~~
+
+``udc_ram_sp`` and ``udc_ram_1r1w`` keep arrays of up to 4,096 bits in flops
+and tile larger ones from the platform's macros. ``udc_ram_pkg`` holds the
+single-port and register file tables, with areas that include the placement
+halo, and one search picks the cheapest tiling for either table. The lowest
+table index wins a tie.
 
 Timing budget
 -------------
