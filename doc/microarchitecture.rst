@@ -217,7 +217,7 @@ keep up with the largest group, so a request step never falls behind.
 The request engine and the output plan take from per-set registers, which hold
 ``M``, ``maxSe``, the active substream mask and the word count of the first
 step. Each balance FIFO sits in a 128 x 64 RAM and reads rows ahead into a
-16-word window of flops, so we have:
+16-word window of flops. The following points keep the unit small.
 
 - A fetched row is rotated once, so a window slot always takes the word of its
   own position modulo 4.
@@ -227,6 +227,9 @@ step. Each balance FIFO sits in a 128 x 64 RAM and reads rows ahead into a
   there. No copy of the FIFO heads is kept.
 - A slice-last word matters only once it is inside the window, so its offset
   is compared in window bits.
+- The step queue keeps its two oldest steps in flops. The rest sit in even and
+  odd banks, so the two steps behind them are read with one 16-way select
+  each, and a partly served step is written back to the flops only.
 
 Rate buffer
 ~~~~~~~~~~~
