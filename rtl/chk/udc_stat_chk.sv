@@ -10,6 +10,7 @@ module udc_stat_chk
     input logic                            cfg_stat_done,
     input logic                            cfg_stat_error,
     input logic                            pkt_stat_frame_done,
+    input logic                            pkt_stat_frame_set,
     input logic       [        31:0]       pkt_stat_frame_bytes,
     input logic       [NumCores-1:0]       ec_stat_valid,
     input udc_gstat_t [NumCores-1:0]       ec_stat_group,
@@ -146,6 +147,89 @@ module udc_stat_chk
   ))
   else $error("FRAME_BYTES is not the packetizer's count");
 
+  // FRAME TOTALS
+  // Groups, bits and stuffing are summed per set from the ports, and every
+  // frame's totals must match the histogram and bit counts it leaves behind.
+  // Events in the cycle of a frame done belong to the frame that ends.
+  localparam int unsigned NumSets = 2;
+
+  logic [NumSets-1:0][31:0] total_groups_q;
+  logic [NumSets-1:0][31:0] total_bits_q;
+  logic [NumSets-1:0][31:0] total_stuff_q;
+  logic [NumSets-1:0][31:0] event_groups;
+  logic [NumSets-1:0][31:0] event_bits;
+  logic [NumSets-1:0][31:0] event_stuff;
+  logic [NumSets-1:0][31:0] frame_groups;
+  logic [NumSets-1:0][31:0] frame_bits;
+  logic [NumSets-1:0][31:0] frame_stuff;
+  logic [       31:0]       hist_sum;
+  logic [       31:0]       done_groups;
+  logic [       31:0]       done_bits;
+  logic [       31:0]       done_stuff;
+
+  always_comb begin
+    event_groups = '0;
+    event_bits   = '0;
+    event_stuff  = '0;
+    for (int core = 0; core < NumCores; core++) begin
+      if (ec_stat_valid[core]) begin
+        event_groups[ec_stat_group[core].set_id] += 32'd1;
+        event_bits[ec_stat_group[core].set_id] += 32'(ec_stat_group[core].bits);
+        event_stuff[ec_stat_group[core].set_id] += 32'(ec_stat_group[core].stuff);
+      end
+    end
+    for (int set = 0; set < NumSets; set++) begin
+      frame_groups[set] = total_groups_q[set] + event_groups[set];
+      frame_bits[set]   = total_bits_q[set] + event_bits[set];
+      frame_stuff[set]  = total_stuff_q[set] + event_stuff[set];
+    end
+    done_groups = frame_groups[pkt_stat_frame_set];
+    done_bits   = frame_bits[pkt_stat_frame_set];
+    done_stuff  = frame_stuff[pkt_stat_frame_set];
+    hist_sum    = '0;
+    for (int qp = 0; qp < NumQp; qp++) begin
+      hist_sum += stat_cfg_qp_hist[qp];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_groups_q <= '0;
+      total_bits_q   <= '0;
+      total_stuff_q  <= '0;
+    end else begin
+      total_groups_q <= frame_groups;
+      total_bits_q   <= frame_bits;
+      total_stuff_q  <= frame_stuff;
+      if (pkt_stat_frame_done) begin
+        total_groups_q[pkt_stat_frame_set] <= '0;
+        total_bits_q[pkt_stat_frame_set]   <= '0;
+        total_stuff_q[pkt_stat_frame_set]  <= '0;
+      end
+    end
+  end
+
+  frame_groups_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pkt_stat_frame_done |-> ##DoneDelay hist_sum == $past(
+      done_groups, DoneDelay
+  ))
+  else $error("QP_HIST does not add up to the groups of the frame");
+
+  frame_bits_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pkt_stat_frame_done |-> ##DoneDelay stat_cfg_frame_bits == $past(
+      done_bits, DoneDelay
+  ))
+  else $error("FRAME_BITS is not the sum of the frame's group sizes");
+
+  frame_stuff_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pkt_stat_frame_done |-> ##DoneDelay stat_cfg_frame_stuff == $past(
+      done_stuff, DoneDelay
+  ))
+  else $error("FRAME_STUFF is not the sum of the frame's stuffing");
+
   // GROUP EVENTS
   for (genvar core = 0; core < NumCores; core++) begin : gen_core
     qp_range_a :
@@ -173,6 +257,7 @@ bind udc_stat udc_stat_chk u_stat_chk (
     .cfg_stat_done            (cfg_stat_done),
     .cfg_stat_error           (cfg_stat_error),
     .pkt_stat_frame_done      (pkt_stat_frame_done),
+    .pkt_stat_frame_set       (pkt_stat_frame_set),
     .pkt_stat_frame_bytes     (pkt_stat_frame_bytes),
     .ec_stat_valid            (ec_stat_valid),
     .ec_stat_group            (ec_stat_group),
