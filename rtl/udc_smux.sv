@@ -570,7 +570,8 @@ module udc_smux
   assign smux_rbuf_words      = out_words_q;
 
   // UNUSED
-  // The FIFO fill is read by the bound checker only.
+  // The FIFO fill is read by the bound checker only, and the lanes take the
+  // popped words instead of the FIFO heads.
   logic unused_signals;
   assign unused_signals = ^{cfg_sets, ec_smux_len.tag, fifo_fill, fifo_head};
 
