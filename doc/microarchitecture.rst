@@ -228,6 +228,78 @@ bytes of the column stream (``rbuf_pkt_data``, first byte in bits 7:0) with
 falls below what the groups in flight can still write, it asserts
 ``rbuf_ife_stop`` and pulses ``rbuf_stat_underflow``.
 
+The bytes on offer come from a ring of 40 bytes in five rows of 8. A fetch of
+up to 8 bytes from the SRAM is rotated to its lanes and written at the write
+pointer, and the offer is read from the two rows under the read pointer, so no
+byte moves once it is written. A fetch starts while the ring and the two
+fetches in flight hold at most 32 bytes. The ring keeps the size of the
+shifting window it replaced, because a ring of 32 bytes let the offer fall
+short of the due bytes in the multiplexer's unit bench.
+
+The schedule follows the due terms with two rate sequencers. One serves the
+oldest slice that is not yet fully due. The spare serves the oldest slice after
+it that is not fully due either, from that slice's first slot. When the last
+term of the spare's slice falls due, the spare counts the whole slice as due
+and moves to the following slice in the same cycle. In the cycle the oldest
+slice ends, the slices the spare finished become due at once and the spare's
+slice takes over every term the spare has summed. The due count then never
+lags the terms that are due:
+
+* A cycle carries at most one slot, so a slice's due target rises by at most
+  one term per cycle.
+* The oldest slice takes one term per cycle, or the rest of a line at once
+  when its target has reached the line end.
+* A slice's first term falls due at least one slot after the last term of the
+  slice before it in the same set, because both wait ``Drb`` slots. The spare
+  therefore starts every slice while its target is zero and then takes one
+  term per cycle, line ends and the last term included.
+* The slices behind the oldest one share a set. A later slice of the oldest
+  slice's own frame has at least ``8G`` groups, more than ``Drb``, so the
+  oldest slice is fully due before that slice ends and before any slice of the
+  newer set starts. Slices of one set fall due in order, so at most one of
+  them is partly due.
+
+Slices behind the oldest one fall due early only after a change to a set with
+a smaller ``Drb``. The front end's start hold makes this rare, and the
+substream multiplexer's unit bench, which has no start hold, reaches a spare
+that finishes a slice and moves on (``mux_sets``). The checker asserts that
+neither sequencer is ever more than the current step behind
+(``head_keeps_up_a``, ``spare_keeps_up_a``, ``lead_covers_due_a``) and that the
+spare only moves on within one set (``spare_same_set_a``).
+
+At a set change the previous frame's bytes can still be stored while a slice
+of the new set is written, and their backlog alone may exceed the new set's lag
+budget. The input is then held, without ``UNDERFLOW``, when the stored bits and
+what the groups in flight can still write would pass ``Rphys``. Each group in
+flight can still cause one request step of the mux, and the mux holds the
+steps of the last ``M`` groups. The hold therefore budgets ``M + 9`` groups of
+``A x maxSe`` bits plus stuffing up to the rate, and the zero padding of a slice
+end. The 9 follow from the pipeline:
+
+===============================================  ======
+Path                                             Cycles
+===============================================  ======
+stop decision to ``rbuf_ife_stop``               1
+issue to loop exit (``PredEntryLatency`` + 3)    7
+loop exit to lengths at the mux (ec)             3 or 4
+lengths to words at the rate buffer (smux)       4
+words to the stored count                        1
+===============================================  ======
+
+A group counts against the decision of cycle ``t`` when it is issued by
+``t + 1`` and its words reach the stored count after ``t``. Its issue therefore
+falls in a window of 17 cycles. Under the front end's cadence a group holds the
+next one back for as many cycles as it has real pixels, and a line has at least
+16 pixels, so two short line-end groups are at least five full groups apart. A
+window of 17 cycles then holds at most 7 issues, one short group and five full
+ones spanning 16 cycles. We add one group for the first request step of a slice
+that starts in the window and one spare, which gives 9.
+
+The checker counts loop exits in every window of 17 cycles and asserts at most
+7 (``flight_bound_a``). The loop exit follows the issue by a fixed 7 cycles, so
+the count equals the issues of a window 7 cycles earlier. The ec and smux
+latencies in the table are those of their units and are not checked there.
+
 Packetizer
 ~~~~~~~~~~
 
@@ -236,6 +308,14 @@ is out, then for every picture line the chunks of columns 0 to ``m - 1`` in
 order, taking bytes from the columns' rate buffers. A beat leaves when it is
 full or ends its packet. It pulses ``pkt_cfg_frame_done`` and
 ``pkt_stat_frame_done`` after each frame's last beat.
+
+The packetizer keeps its own copy of each set's header and line fields. The
+copy is loaded when ``cfg_pkt_frame_valid`` binds a frame to the set, which is
+the first cycle the set shows on ``cfg_sets``, and the set does not change
+until that frame is done. The header and the line counts are built from the
+copy only. The bind enters the frame queue one cycle later, so a frame starts
+at least one cycle after its copy is current, and the checker asserts this
+margin (``copy_margin_a``).
 
 Status
 ~~~~~~

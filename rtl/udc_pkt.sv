@@ -108,10 +108,61 @@ module udc_pkt
     return mask;
   endfunction
 
-  // The header carries only part of the set, the rest is derived again by the
-  // decoder.
+  // Fields of a set that the header and the line packets read.
+  typedef struct packed {
+    logic                                bp_en;
+    logic                                ich_en;
+    logic                                ycbcr;
+    udc_chroma_e                         chroma;
+    logic [BpcW-1:0]                     bpc;
+    logic [2:0]                          slice_cols;
+    logic [PicWidthW-1:0]                pic_width;
+    logic [PicHeightW-1:0]               pic_height;
+    logic [SliceWidthW-1:0]              slice_width;
+    logic [SliceHeightW-1:0]             slice_height;
+    logic [7:0]                          bpp16;
+    logic [ChunkW-1:0]                   chunk_size;
+    logic [DelayW-1:0]                   drain_delay;
+    logic [DelayW-1:0]                   removal_delay;
+    logic [MuxDelayW-1:0]                mux_delay;
+    logic [QpW-1:0]                      flat_qp;
+    logic signed [QpW-1:0]               first_line_offset;
+    logic [7:0]                          flat_threshold;
+    logic [CreditW-1:0]                  credit;
+    logic [QpTableEntries-1:0][QpW-1:0]  qp_table;
+    logic [NumThresholds-1:0][FracW-1:0] thresh_frac;
+  } udc_pkt_set_t;
+
+  // The derived values the decoder computes itself are not sent.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [HeaderBytes-1:0][7:0] header_of(input udc_cfg_t cfg);
+  function automatic udc_pkt_set_t set_fields(input udc_cfg_t cfg);
+    udc_pkt_set_t fields;
+    fields.bp_en             = cfg.bp_en;
+    fields.ich_en            = cfg.ich_en;
+    fields.ycbcr             = cfg.ycbcr;
+    fields.chroma            = cfg.chroma;
+    fields.bpc               = cfg.bpc;
+    fields.slice_cols        = cfg.slice_cols;
+    fields.pic_width         = cfg.pic_width;
+    fields.pic_height        = cfg.pic_height;
+    fields.slice_width       = cfg.slice_width;
+    fields.slice_height      = cfg.slice_height;
+    fields.bpp16             = cfg.bpp16;
+    fields.chunk_size        = cfg.chunk_size;
+    fields.drain_delay       = cfg.drain_delay;
+    fields.removal_delay     = cfg.removal_delay;
+    fields.mux_delay         = cfg.mux_delay;
+    fields.flat_qp           = cfg.flat_qp;
+    fields.first_line_offset = cfg.first_line_offset;
+    fields.flat_threshold    = cfg.flat_threshold;
+    fields.credit            = cfg.credit;
+    fields.qp_table          = cfg.qp_table;
+    fields.thresh_frac       = cfg.thresh_frac;
+    return fields;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [HeaderBytes-1:0][7:0] header_of(input udc_pkt_set_t cfg);
     logic [HeaderBytes-1:0][7:0] header;
     header = '0;
     header[HdrMagic+:4] = HeaderMagic;
@@ -140,7 +191,35 @@ module udc_pkt
     end
     return header;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SET COPIES
+  // A set is copied when its frame is bound, the cycle it first shows on
+  // cfg_sets, and it stays unchanged until that frame is done. The bind
+  // reaches the frame queue a cycle later, so a frame starts no earlier than
+  // one cycle after its copy is current.
+  udc_pkt_set_t set_q      [2];
+  logic         bind_q;
+  logic         bind_set_q;
+
+  for (genvar set = 0; set < 2; set++) begin : gen_set
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        set_q[set] <= '0;
+      end else if (cfg_pkt_frame_valid && (cfg_pkt_frame_set == 1'(set))) begin
+        set_q[set] <= set_fields(cfg_sets[set]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bind_q     <= 1'b0;
+      bind_set_q <= 1'b0;
+    end else if (cfg_pkt_frame_valid || bind_q) begin
+      bind_q     <= cfg_pkt_frame_valid;
+      bind_set_q <= cfg_pkt_frame_set;
+    end
+  end
 
   // FRAME QUEUE
   // Frames bound by the configuration unit and not yet started here.
@@ -159,11 +238,9 @@ module udc_pkt
   // free slot after the shift.
   assign queue_kept_valid = frame_start ? queue_valid_q >> 1 : queue_valid_q;
   assign queue_kept_set = frame_start ? queue_set_q >> 1 : queue_set_q;
-  assign queue_write = cfg_pkt_frame_valid ?
-      ~queue_kept_valid & {queue_kept_valid[QueueDepth-2:0], 1'b1} : '0;
+  assign queue_write = bind_q ? ~queue_kept_valid & {queue_kept_valid[QueueDepth-2:0], 1'b1} : '0;
   assign queue_valid_d = queue_kept_valid | queue_write;
-  assign queue_set_d = (queue_kept_set & ~queue_write) |
-      ({QueueDepth{cfg_pkt_frame_set}} & queue_write);
+  assign queue_set_d = (queue_kept_set & ~queue_write) | ({QueueDepth{bind_set_q}} & queue_write);
   assign queue_en = {QueueDepth{frame_start}} | queue_write;
 
   for (genvar slot = 0; slot < QueueDepth; slot++) begin : gen_queue
@@ -194,7 +271,7 @@ module udc_pkt
   logic           [ PicHeightW-1:0] lines_left_d;
   logic                             line_last_d;
 
-  udc_cfg_t                         frame_cfg;
+  udc_pkt_set_t                     frame_cfg;
   logic           [            2:0] frame_cols;
   logic           [     ChunkW-1:0] frame_chunk;
   logic           [            2:0] start_cols;
@@ -218,35 +295,12 @@ module udc_pkt
   logic                             phase_en;
   logic                             line_state_en;
 
-  // The fields that steer the lines are copied per set, which takes the
-  // configuration registers off those paths. A frame can start at the queue
-  // head in the very cycle its copy becomes current, so the copy must not get
-  // a second stage. The header reads the set itself, which stays unchanged
-  // while its frame is sent.
-  logic           [            2:0] set_cols_q    [2];
-  logic           [     ChunkW-1:0] set_chunk_q   [2];
-  logic           [ PicHeightW-1:0] set_lines_q   [2];
-
-  for (genvar set = 0; set < 2; set++) begin : gen_set
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        set_cols_q[set]  <= '0;
-        set_chunk_q[set] <= '0;
-        set_lines_q[set] <= '0;
-      end else begin
-        set_cols_q[set]  <= cfg_sets[set].slice_cols;
-        set_chunk_q[set] <= cfg_sets[set].chunk_size;
-        set_lines_q[set] <= cfg_sets[set].pic_height;
-      end
-    end
-  end
-
-  assign frame_cfg = cfg_sets[frame_set_q];
-  assign frame_cols = set_cols_q[frame_set_q];
-  assign frame_chunk = set_chunk_q[frame_set_q];
-  assign start_cols = set_cols_q[queue_set_q[0]];
-  assign start_chunk = set_chunk_q[queue_set_q[0]];
-  assign start_lines = set_lines_q[queue_set_q[0]];
+  assign frame_cfg = set_q[frame_set_q];
+  assign frame_cols = frame_cfg.slice_cols;
+  assign frame_chunk = frame_cfg.chunk_size;
+  assign start_cols = set_q[queue_set_q[0]].slice_cols;
+  assign start_chunk = set_q[queue_set_q[0]].chunk_size;
+  assign start_lines = set_q[queue_set_q[0]].pic_height;
   assign last_col = ColW'(frame_cols - 3'd1);
   assign next_col = col_q + ColW'(1);
 

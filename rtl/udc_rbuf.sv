@@ -20,7 +20,7 @@ module udc_rbuf
   localparam int RecDepth = 32;  // slices from first slot until drained
   localparam int RecPtrW = $clog2(RecDepth) + 1;
   localparam int RecStopMargin = 2;  // slices that can still start after a stop
-  localparam int WindowBytes = 40;
+  localparam int WindowBytes = 40;  // a whole number of rows
   localparam int WindowCountW = $clog2(WindowBytes + 1);
   localparam int BytePtrW = $clog2(RbufBits / 8) + 1;
   localparam int FillW = SliceBitsW - 3;
@@ -29,7 +29,8 @@ module udc_rbuf
   localparam int PendW = SliceBitsW + 1;  // stream bytes written and not yet due, signed
   localparam int SpaceW = SliceBitsW + 4;  // signed bit balance of the stop rule
   localparam int BeatBits = 8 * OutBytes;
-  localparam int FlightGroups = 9;  // issued before the stop, not yet at the mux, and one spare
+  localparam int FlightIssued = 7;  // issues in the 17 cycles from a stop decision to its words
+  localparam int FlightGroups = FlightIssued + 2;  // a new slice's first request and one spare
   localparam int RoomW = $clog2(RbufBits) + 1;
   localparam int FlightW = MuxDelayW + 1;
   localparam int GroupBitsW = MaxSeW + 3;  // A x maxSe plus the rate
@@ -252,8 +253,9 @@ module udc_rbuf
     end
 
     // lag + Bint + 64, and Rphys less what the groups of the set can still
-    // write once the input stops: those in flight, the M groups whose words
-    // the mux still holds and one more, and the padding of a slice end
+    // write once the input stops: those in flight with a slice's first
+    // request and a spare, the M groups whose words the mux still holds, and
+    // the padding of a slice end
     assign set_budget[set] = SpaceW'(lag_d2_q) + SpaceW'({backlog_bytes_q, 3'b000})
                              + SpaceW'(BeatBits);
     assign room_limit = RoomW'(RbufBits) - RoomW'(flight_groups_q) * RoomW'(group_bits_q)

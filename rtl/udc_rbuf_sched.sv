@@ -42,6 +42,7 @@ module udc_rbuf_sched
     logic [GroupW-1:0]      rate_r;
     logic [SliceGroupW-1:0] slice_groups;
     logic [DelayW-1:0]      drain_delay;
+    logic [FillW-1:0]       slice_bytes;
   } sched_set_t;
 
   sched_set_t set_q[2];
@@ -57,6 +58,7 @@ module udc_rbuf_sched
         set_q[set].rate_r       <= cfg_sets[set].rate_r;
         set_q[set].slice_groups <= cfg_sets[set].slice_groups;
         set_q[set].drain_delay  <= cfg_sets[set].drain_delay;
+        set_q[set].slice_bytes  <= FillW'(cfg_sets[set].slice_bits >> 3);
       end
     end
   end
@@ -187,8 +189,9 @@ module udc_rbuf_sched
 
   // DUE TARGET
   // The number of rate terms R(0) .. R(n) due for a slice from its slot
-  // count, for the oldest slice that is not fully due and for the one after
-  // it, which takes over in the cycle the oldest one ends.
+  // count, for the oldest slice that is not fully due and for the spare's
+  // slice, the oldest after it that is not fully due either. The spare's
+  // slice takes over in the cycle the oldest one ends.
   function automatic logic [SliceGroupW-1:0] due_target(
       input logic finished, input logic [SlotCountW-1:0] since_last,
       input logic [SliceGroupW-1:0] groups, input logic [DelayW-1:0] drain_delay,
@@ -210,7 +213,8 @@ module udc_rbuf_sched
 
   logic [    RecPtrW-1:0] due_q;
   logic [   RecDepth-1:0] head_sel_q;  // one-hot record index of the oldest slice
-  logic [   RecDepth-1:0] next_sel;
+  logic [    RecPtrW-1:0] spare_rec_q;  // record the spare follows
+  logic [   RecDepth-1:0] next_sel;  // one-hot copy of spare_rec_q
   logic [ SlotCountW-1:0] head_last_slot;
   logic [ SlotCountW-1:0] next_last_slot;
   logic                   next_finished;
@@ -229,7 +233,9 @@ module udc_rbuf_sched
 
   // The records are picked with a one-hot copy of the index, which keeps the
   // index bits from driving every record mux through a deep buffer tree.
-  assign next_sel = {head_sel_q[RecDepth-2:0], head_sel_q[RecDepth-1]};
+  logic [   RecDepth-1:0] spare_sel_q;
+
+  assign next_sel = spare_sel_q;
 
   always_comb begin
     head_set       = 1'b0;
@@ -249,7 +255,7 @@ module udc_rbuf_sched
   end
 
   assign head_exists = due_q != tail_q;
-  assign next_exists = head_exists && ((due_q + RecPtrW'(1)) != tail_q);
+  assign next_exists = head_exists && (spare_rec_q != tail_q);
   assign head_groups = set_q[head_set].slice_groups;
   assign head_drain_delay = set_q[head_set].drain_delay;
   assign head_line_groups = set_q[head_set].groups;
@@ -323,6 +329,9 @@ module udc_rbuf_sched
   logic                                   spare_line_last;
   logic                                   spare_step;
   logic                                   spare_wrap;
+  logic                                   spare_done;
+  logic                                   after_exists;
+  logic [        FillW:0]                 done_bytes_q;  // slices the spare finished
 
   assign seq_group = seq_groups[seq_sel_q];
   assign seq_sum = seq_sums[seq_sel_q];
@@ -338,8 +347,10 @@ module udc_rbuf_sched
   // SPARE STEP
   // While the oldest slice drains, the spare sequencer takes each term of the
   // next slice in the cycle it falls due and sums its bits, so a set change to
-  // a smaller Drb costs no cycle at the hand-over. The last term is left to
-  // the steps of the oldest slice, because only they end a slice.
+  // a smaller Drb costs no cycle at the hand-over. When the last term of its
+  // slice falls due, the spare counts the whole slice as due and moves to the
+  // following slice in the same cycle, so a slice that waits behind several
+  // fully due ones is followed from its first due term as well.
   assign next_line_groups = SliceGroupW'(set_q[next_set].groups);
   assign spare_next_end = spare_line_end_q + next_line_groups;
   assign spare_next_base = spare_line_base_q + FillW'(set_q[next_set].chunk_size);
@@ -347,16 +358,22 @@ module udc_rbuf_sched
   assign spare_step = spare_ready_q && !head_pop && (spare_terms_q < next_target) &&
       !(spare_last_line_q && spare_line_last);
   assign spare_wrap = spare_step && spare_line_last;
+  assign spare_done = spare_ready_q && !head_pop && (spare_terms_q < next_target) &&
+      spare_last_line_q && spare_line_last;
+  assign after_exists = (spare_rec_q + RecPtrW'(1)) != tail_q;
 
   // LEAD STEP
-  // The slice after the oldest one takes every term the spare has summed in
-  // the cycle the oldest one ends, so bytes that are already due follow the
-  // last ones of the oldest slice without a gap.
+  // In the cycle the oldest slice ends, the slices the spare finished become
+  // due and the spare's slice takes every term the spare has summed, so bytes
+  // that are already due follow the last ones of the oldest slice without a
+  // gap.
   assign lead_ok = head_pop && spare_ready_q;
-  assign lead_inc = lead_ok ? FillW'(spare_bits_q >> 3) : '0;
+  assign lead_inc = head_pop ? FillW'(done_bytes_q) + (lead_ok ? FillW'(spare_bits_q >> 3) : '0) :
+      '0;
 
   assign active_restart = head_init || step_line;
-  assign spare_restart = (next_exists && !spare_ready_q) || spare_wrap;
+  assign spare_restart = (next_exists && !spare_ready_q) || spare_wrap ||
+      (spare_done && after_exists);
 
   for (genvar seq = 0; seq < Seqs; seq++) begin : gen_seq
     assign seq_restart[seq] = (seq_sel_q == 1'(seq)) ? active_restart : spare_restart;
@@ -396,6 +413,9 @@ module udc_rbuf_sched
     if (!rst_n) begin
       due_q          <= '0;
       head_sel_q     <= RecDepth'(1);
+      spare_rec_q    <= RecPtrW'(1);
+      spare_sel_q    <= RecDepth'(2);
+      done_bytes_q   <= '0;
       seq_sel_q      <= 1'b0;
       active_ready_q <= 1'b0;
       spare_ready_q  <= 1'b0;
@@ -409,8 +429,11 @@ module udc_rbuf_sched
     end else if (due_en) begin
       due_inc_q <= due_inc_next;
       if (head_pop) begin
-        due_q <= due_q + RecPtrW'(1);
-        head_sel_q <= next_sel;
+        due_q <= spare_rec_q;
+        head_sel_q <= spare_sel_q;
+        spare_rec_q <= spare_rec_q + RecPtrW'(1);
+        spare_sel_q <= {spare_sel_q[RecDepth-2:0], spare_sel_q[RecDepth-1]};
+        done_bytes_q <= '0;
         seq_sel_q <= !seq_sel_q;
         active_ready_q <= spare_ready_q || spare_restart;
         spare_ready_q <= 1'b0;
@@ -430,8 +453,15 @@ module udc_rbuf_sched
         end
       end else begin
         active_ready_q <= head_exists;
-        spare_ready_q  <= next_exists;
         target_q       <= target;
+        if (spare_done) begin
+          spare_rec_q   <= spare_rec_q + RecPtrW'(1);
+          spare_sel_q   <= {spare_sel_q[RecDepth-2:0], spare_sel_q[RecDepth-1]};
+          done_bytes_q  <= done_bytes_q + (FillW + 1)'(set_q[next_set].slice_bytes);
+          spare_ready_q <= after_exists;
+        end else begin
+          spare_ready_q <= next_exists;
+        end
         if (head_init) begin
           line_end_q  <= SliceGroupW'(head_line_groups);
           last_line_q <= SliceGroupW'(head_line_groups) == head_groups;
@@ -458,7 +488,7 @@ module udc_rbuf_sched
       spare_line_base_q <= '0;
       spare_bits_q      <= '0;
     end else if (spare_restart || spare_step) begin
-      if (!spare_ready_q) begin
+      if (!spare_ready_q || spare_done) begin
         spare_terms_q     <= '0;
         spare_line_end_q  <= next_line_groups;
         spare_last_line_q <= next_line_groups == set_q[next_set].slice_groups;

@@ -491,45 +491,98 @@ module udc_rbuf_store
   end
 
   // BYTE WINDOW
-  // The window shifts out the bytes the packetizer takes and appends the
-  // fetched bytes behind the ones that stay.
-  logic [ WindowBytes-1:0][7:0] window_q;
-  logic [WindowCountW-1:0]      window_count_q;
-  logic [WindowCountW-1:0]      window_keep;
-  logic [ WindowBytes-1:0][7:0] window_next;
-  logic                         window_en;
+  // A ring of whole rows: fetched bytes are rotated to their lanes and written
+  // in place, and the offer is read from the two rows under the read pointer.
+  // Bytes past the count hold stale data, which the packetizer masks. A
+  // pointer is a row and a lane, so it wraps at the ring size.
+  localparam int WindowRows = WindowBytes / RowBytes;
+  localparam int WindowRowW = $clog2(WindowRows);
+  localparam int WindowPtrW = WindowRowW + ByteW;
 
-  assign window_keep = window_count_q - WindowCountW'(pkt_rbuf_take);
-  assign window_en   = (pkt_rbuf_take != '0) || f2_valid_q;
+  logic [  WindowRows-1:0][RowBytes-1:0][7:0] window_q;
+  logic [  WindowPtrW-1:0]                    read_ptr_q;
+  logic [  WindowPtrW-1:0]                    write_ptr_q;
+  logic [WindowCountW-1:0]                    window_count_q;
+  logic [    RowBytes-1:0][         7:0]      append_vec;
+  logic [  WindowRows-1:0][RowBytes-1:0]      append_en;
+  logic [  WindowRowW-1:0]                    read_row;
+  logic [  WindowRowW-1:0]                    read_row_next;
+  logic [   PairBytes-1:0][         7:0]      read_pair;
+  logic [    RowBytes-1:0][         7:0]      offer;
+  logic                                       count_en;
+
+  function automatic logic [WindowPtrW-1:0] ring_add(input logic [WindowPtrW-1:0] pointer,
+                                                     input logic [SegW-1:0] bytes);
+    logic [WindowPtrW:0] sum;
+    sum = (WindowPtrW + 1)'(pointer) + (WindowPtrW + 1)'(bytes);
+    if (sum >= (WindowPtrW + 1)'(WindowBytes)) begin
+      sum = sum - (WindowPtrW + 1)'(WindowBytes);
+    end
+    return WindowPtrW'(sum);
+  endfunction
+
+  // append
+  always_comb begin
+    for (int lane = 0; lane < RowBytes; lane++) begin
+      append_vec[lane] = f2_vec_q[ByteW'(lane)-write_ptr_q[ByteW-1:0]];
+    end
+  end
 
   always_comb begin
-    for (int index = 0; index < WindowBytes; index++) begin
-      logic [WindowCountW-1:0] source;
-      logic [WindowCountW-1:0] append;
+    for (int row = 0; row < WindowRows; row++) begin
+      for (int lane = 0; lane < RowBytes; lane++) begin
+        logic [WindowPtrW-1:0] position;
+        logic [  WindowPtrW:0] offset;
 
-      source = WindowCountW'(index) + WindowCountW'(pkt_rbuf_take);
-      append = WindowCountW'(index) - window_keep;
-      if (WindowCountW'(index) < window_keep) begin
-        window_next[index] = (source < WindowCountW'(WindowBytes)) ? window_q[source] : '0;
-      end else if (append < WindowCountW'(RowBytes)) begin
-        window_next[index] = f2_vec_q[append[ByteW-1:0]];
-      end else begin
-        window_next[index] = '0;
+        position = WindowPtrW'(row * RowBytes + lane);
+        if (position >= write_ptr_q) begin
+          offset = (WindowPtrW + 1)'(position - write_ptr_q);
+        end else begin
+          offset = (WindowPtrW + 1)'(position) + (WindowPtrW + 1)'(WindowBytes) -
+              (WindowPtrW + 1)'(write_ptr_q);
+        end
+        append_en[row][lane] = f2_valid_q && (offset < (WindowPtrW + 1)'(f2_count_q));
       end
     end
   end
 
+  for (genvar row = 0; row < WindowRows; row++) begin : gen_window_row
+    for (genvar lane = 0; lane < RowBytes; lane++) begin : gen_window_byte
+      always_ff @(posedge clk) begin
+        if (append_en[row][lane]) begin
+          window_q[row][lane] <= append_vec[lane];
+        end
+      end
+    end
+  end
+
+  assign count_en = (pkt_rbuf_take != '0) || f2_valid_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_q       <= '0;
+      read_ptr_q     <= '0;
+      write_ptr_q    <= '0;
       window_count_q <= '0;
-    end else if (window_en) begin
-      window_q       <= window_next;
-      window_count_q <= window_keep + (f2_valid_q ? WindowCountW'(f2_count_q) : '0);
+    end else if (count_en) begin
+      read_ptr_q <= ring_add(read_ptr_q, SegW'(pkt_rbuf_take));
+      write_ptr_q <= ring_add(write_ptr_q, f2_valid_q ? f2_count_q : '0);
+      window_count_q <= window_count_q - WindowCountW'(pkt_rbuf_take) +
+          (f2_valid_q ? WindowCountW'(f2_count_q) : '0);
+    end
+  end
+
+  // offer
+  assign read_row = read_ptr_q[WindowPtrW-1:ByteW];
+  assign read_row_next = (read_row == WindowRowW'(WindowRows - 1)) ? '0 : read_row + WindowRowW'(1);
+  assign read_pair = {window_q[read_row_next], window_q[read_row]};
+
+  always_comb begin
+    for (int lane = 0; lane < RowBytes; lane++) begin
+      offer[lane] = read_pair[PairW'(read_ptr_q[ByteW-1:0])+PairW'(lane)];
     end
   end
 
   assign window_count  = window_count_q;
-  assign rbuf_pkt_data = window_q[RowBytes-1:0];
+  assign rbuf_pkt_data = offer;
 
 endmodule

@@ -26,7 +26,11 @@ module udc_pkt_chk
     input logic                                lanes_valid_q,
     input logic          [PicHeightW-1:0]      lines_left_q,
     input logic          [    ChunkW-1:0]      chunk_left_q,
-    input logic          [           1:0]      phase_q
+    input logic          [           1:0]      phase_q,
+    input logic                                bind_q,
+    input logic                                frame_start,
+    input logic                                start_set,
+    input logic          [           1:0]      copy_current
 );
 
   localparam int unsigned OutDepth = 3;
@@ -132,8 +136,25 @@ module udc_pkt_chk
 
   queue_no_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      cfg_pkt_frame_valid |-> !queue_valid_q[1])
+      bind_q |-> !queue_valid_q[1])
   else $error("frame bound while two frames wait");
+
+  // SET COPIES
+  // A frame starts on a copy that already matched its set a cycle earlier.
+  logic [1:0] copy_current_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_current_q <= '0;
+    end else begin
+      copy_current_q <= copy_current;
+    end
+  end
+
+  copy_margin_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      frame_start |-> copy_current[start_set] && copy_current_q[start_set])
+  else $error("frame started on a set copy that is not settled");
 
   line_state_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
@@ -287,29 +308,33 @@ module udc_pkt_chk
 endmodule
 
 bind udc_pkt udc_pkt_chk u_pkt_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .cfg_sets            (cfg_sets),
-    .cfg_pkt_frame_valid (cfg_pkt_frame_valid),
-    .cfg_pkt_frame_set   (cfg_pkt_frame_set),
-    .pkt_cfg_frame_done  (pkt_cfg_frame_done),
-    .pkt_cfg_frame_set   (pkt_cfg_frame_set),
-    .rbuf_pkt_count      (rbuf_pkt_count),
-    .pkt_rbuf_take       (pkt_rbuf_take),
-    .m_axis_tvalid       (m_axis_tvalid),
-    .m_axis_tready       (m_axis_tready),
-    .m_axis_tdata        (m_axis_tdata),
-    .m_axis_tkeep        (m_axis_tkeep),
-    .m_axis_tlast        (m_axis_tlast),
-    .m_axis_tuser        (m_axis_tuser),
-    .pkt_stat_frame_done (pkt_stat_frame_done),
-    .pkt_stat_frame_set  (pkt_stat_frame_set),
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_sets(cfg_sets),
+    .cfg_pkt_frame_valid(cfg_pkt_frame_valid),
+    .cfg_pkt_frame_set(cfg_pkt_frame_set),
+    .pkt_cfg_frame_done(pkt_cfg_frame_done),
+    .pkt_cfg_frame_set(pkt_cfg_frame_set),
+    .rbuf_pkt_count(rbuf_pkt_count),
+    .pkt_rbuf_take(pkt_rbuf_take),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tkeep(m_axis_tkeep),
+    .m_axis_tlast(m_axis_tlast),
+    .m_axis_tuser(m_axis_tuser),
+    .pkt_stat_frame_done(pkt_stat_frame_done),
+    .pkt_stat_frame_set(pkt_stat_frame_set),
     .pkt_stat_frame_bytes(pkt_stat_frame_bytes),
-    .queue_valid_q       (queue_valid_q),
-    .fill                (fill),
-    .out_valid_q         (out_valid_q),
-    .lanes_valid_q       (lanes_valid_q),
-    .lines_left_q        (lines_left_q),
-    .chunk_left_q        (chunk_left_q),
-    .phase_q             (phase_q)
+    .queue_valid_q(queue_valid_q),
+    .fill(fill),
+    .out_valid_q(out_valid_q),
+    .lanes_valid_q(lanes_valid_q),
+    .lines_left_q(lines_left_q),
+    .chunk_left_q(chunk_left_q),
+    .phase_q(phase_q),
+    .bind_q(bind_q),
+    .frame_start(frame_start),
+    .start_set(queue_set_q[0]),
+    .copy_current({set_q[1] == set_fields(cfg_sets[1]), set_q[0] == set_fields(cfg_sets[0])})
 );

@@ -16,6 +16,7 @@ module udc_rbuf_chk
     input udc_cfg_sets_t                    cfg_sets,
     input logic          [             2:0] smux_rbuf_count,
     input logic                             smux_rbuf_slice_last,
+    input logic                             pred_rbuf_slot_valid,
     input logic          [             3:0] rbuf_pkt_count,
     input logic          [             3:0] pkt_rbuf_take,
     input logic                             rbuf_ife_stop,
@@ -55,7 +56,11 @@ module udc_rbuf_chk
     input logic          [ SliceGroupW-1:0] next_target,
     input logic                             spare_ready_q,
     input logic          [ SliceGroupW-1:0] spare_terms_q,
-    input logic                             spare_last_line_q,
+    input logic          [ SliceGroupW-1:0] target_q,
+    input logic                             spare_done,
+    input logic                             after_exists,
+    input logic                             after_set,
+    input logic                             spare_set,
     // fill
     input logic          [  SliceBitsW-5:0] slice_words_total,
     input logic          [  SliceBitsW-4:0] slice_bytes,
@@ -68,6 +73,9 @@ module udc_rbuf_chk
 );
 
   localparam int IdleSlotCycles = 3;
+  localparam int FlightWindow = 17;
+  localparam int FlightIssued = 7;
+  localparam int FlightCountW = $clog2(FlightWindow + 1);
   localparam int SramBytes = RbufBits / 8;
   localparam int SliceByteW = SliceBitsW - 3;
 
@@ -184,15 +192,38 @@ module udc_rbuf_chk
       step_line && (seq_group == head_line_groups - GroupW'(1)) |-> seq_sum == head_line_bits)
   else $error("rate sequence of a line does not add up to its chunk");
 
-  // The next slice starts with every term that was due for it a cycle
-  // earlier, as the oldest slice does at every step. Only its last line may
-  // be left to the following steps.
+  // DUE TERMS KEEP UP
+  // The spare's slice starts with every term that was due for it a cycle
+  // earlier, as the oldest slice does at every step.
   lead_covers_due_a :
-  assert property (@(posedge clk) disable iff (!checking)
-      head_pop && spare_ready_q |-> (spare_terms_q == $past(
+  assert property (@(posedge clk) disable iff (!checking) head_pop && spare_ready_q && !$past(
+      spare_done
+  ) |-> spare_terms_q == $past(
       next_target
-  )) || spare_last_line_q)
+  ))
   else $error("next slice starts behind its due terms");
+
+  // A slice the spare moves on to belongs to the set of the one it finished,
+  // because the older set is still in use.
+  spare_same_set_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      spare_done && after_exists |-> after_set == spare_set)
+  else $error("spare moved on to a slice of another set");
+
+  head_keeps_up_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      head_exists && seq_ready_q |-> (SliceGroupW + 1)'(target_q) <=
+      (SliceGroupW + 1)'(done_terms_q) + (SliceGroupW + 1)'(1))
+  else $error("oldest slice more than a step behind its due terms");
+
+  spare_keeps_up_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      spare_ready_q |-> (SliceGroupW + 1)'(next_target) <=
+      (SliceGroupW + 1)'(spare_terms_q) + (SliceGroupW + 1)'(1))
+  else $error("next slice more than a step behind its due terms");
+
+  spare_done_c :
+  cover property (@(posedge clk) disable iff (!checking) spare_done && after_exists);
 
   // FILL
   words_fit_slice_a :
@@ -225,6 +256,34 @@ module udc_rbuf_chk
   assert property (@(posedge clk) disable iff (!checking)
       fetch_go && !slice_done |-> fetched_now < SliceByteW'(cfg_sets[fetch_set].slice_bits >> 3))
   else $error("slice stream runs past its size");
+
+  // GROUPS IN FLIGHT
+  // The room rule counts on at most FlightIssued groups between an issue and
+  // the mux request its lengths trigger. A group leaves the loop a fixed time
+  // after its issue, so the bound holds when no FlightWindow consecutive
+  // cycles carry more loop exits than that.
+  logic [FlightWindow-2:0] exit_history_q;
+  logic [FlightCountW-1:0] exits_in_window;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_history_q <= '0;
+    end else begin
+      exit_history_q <= {exit_history_q[FlightWindow-3:0], pred_rbuf_slot_valid};
+    end
+  end
+
+  always_comb begin
+    exits_in_window = FlightCountW'(pred_rbuf_slot_valid);
+    for (int cycle = 0; cycle < FlightWindow - 1; cycle++) begin
+      exits_in_window = exits_in_window + FlightCountW'(exit_history_q[cycle]);
+    end
+  end
+
+  flight_bound_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      exits_in_window <= FlightCountW'(FlightIssued))
+  else $error("%0d groups in flight, the room rule allows %0d", exits_in_window, FlightIssued);
 
   // STOP
   // The stop rule only trips while the due bytes not taken exceed the lag
@@ -279,6 +338,7 @@ bind udc_rbuf udc_rbuf_chk u_rbuf_chk (
     .cfg_sets            (cfg_sets),
     .smux_rbuf_count     (smux_rbuf_count),
     .smux_rbuf_slice_last(smux_rbuf_slice_last),
+    .pred_rbuf_slot_valid(pred_rbuf_slot_valid),
     .rbuf_pkt_count      (rbuf_pkt_count),
     .pkt_rbuf_take       (pkt_rbuf_take),
     .rbuf_ife_stop       (rbuf_ife_stop),
@@ -316,7 +376,11 @@ bind udc_rbuf udc_rbuf_chk u_rbuf_chk (
     .next_target         (u_sched.next_target),
     .spare_ready_q       (u_sched.spare_ready_q),
     .spare_terms_q       (u_sched.spare_terms_q),
-    .spare_last_line_q   (u_sched.spare_last_line_q),
+    .target_q            (u_sched.target_q),
+    .spare_done          (u_sched.spare_done),
+    .after_exists        (u_sched.after_exists),
+    .after_set           (u_sched.rec_set_q[u_sched.spare_rec_q[RecPtrW-2:0]+1'b1]),
+    .spare_set           (u_sched.next_set),
     .slice_words_total   (u_store.slice_words_total),
     .slice_bytes         (u_store.slice_bytes),
     .fetch_go            (u_store.fetch_go),
