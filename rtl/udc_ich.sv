@@ -75,28 +75,41 @@ module udc_ich
     return least;
   endfunction
 
+  // SET REGISTERS
+  // A set is written CfgSettleCycles or more before its first group arrives, so what the
+  // lookup needs from it is registered and no path runs from cfg_sets into the comparators.
+  logic [1:0][NumComp-1:0] set_wide_q;
+  logic [1:0]              set_enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_wide_q   <= '0;
+      set_enable_q <= '0;
+    end else begin
+      for (int set = 0; set < 2; set++) begin
+        set_enable_q[set] <= cfg_sets[set].ich_en && (cfg_sets[set].chroma == Chroma444);
+        for (int c = 0; c < NumComp; c++) begin
+          set_wide_q[set][c] <= (c != 0) && !cfg_sets[set].ycbcr;
+        end
+      end
+    end
+  end
+
   // STAGE 0: ARRIVAL
-  udc_cfg_t                  cfg_d1;
   udc_gtag_t                 tag_d1;
   udc_pixel_t [GroupPix-1:0] pix_d1;
   logic       [ NumComp-1:0] wide_d1;
   logic                      enable_d1;
 
-  assign cfg_d1    = cfg_sets[ife_ich_group.tag.set_id];
   assign tag_d1    = ife_ich_group.tag;
-  assign enable_d1 = cfg_d1.ich_en && (cfg_d1.chroma == Chroma444);
+  assign wide_d1   = set_wide_q[tag_d1.set_id];
+  assign enable_d1 = set_enable_q[tag_d1.set_id];
 
   // padding repeats the last real pixel
   always_comb begin
     for (int j = 0; j < GroupPix; j++) begin
       pix_d1[j] = (j > int'(tag_d1.last_pix)) ? ife_ich_group.pix[tag_d1.last_pix] :
           ife_ich_group.pix[j];
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NumComp; c++) begin
-      wide_d1[c] = (c != 0) && !cfg_d1.ycbcr;
     end
   end
 
@@ -190,35 +203,31 @@ module udc_ich
   assign serve_third  = valid_q2 && (last_pix_q2 == 2'd2);
   assign lookup_valid = serve_first || serve_second || serve_third;
 
+  // The registered lookups take priority, so that the group valid never steers the
+  // comparator inputs. A new group never arrives while one of them is served.
   always_comb begin
-    if (serve_first) begin
-      lookup_pix         = pix_d1[0];
-      lookup_wide        = wide_d1;
-      lookup_slice_first = tag_d1.slice_first;
-      lookup_last        = (tag_d1.last_pix == 2'd0);
-    end else if (serve_second) begin
+    if (serve_second) begin
       lookup_pix         = pix_q1[1];
       lookup_wide        = wide_q1;
       lookup_slice_first = slice_first_q1;
       lookup_last        = (last_pix_q1 == 2'd1);
-    end else begin
+    end else if (serve_third) begin
       lookup_pix         = pix_q2[2];
       lookup_wide        = wide_q2;
       lookup_slice_first = slice_first_q2;
       lookup_last        = 1'b1;
+    end else begin
+      lookup_pix         = ife_ich_group.pix[0];
+      lookup_wide        = wide_d1;
+      lookup_slice_first = tag_d1.slice_first;
+      lookup_last        = (tag_d1.last_pix == 2'd0);
     end
   end
 
   // result slot, the last real pixel in slot 2
   always_comb begin
     lookup_write = '0;
-    if (serve_first) begin
-      case (tag_d1.last_pix)
-        2'd0:    lookup_write[2] = 1'b1;
-        2'd1:    lookup_write[1] = 1'b1;
-        default: lookup_write[0] = 1'b1;
-      endcase
-    end else if (serve_second) begin
+    if (serve_second) begin
       if (last_pix_q1 == 2'd1) begin
         lookup_write[2] = 1'b1;
       end else begin
@@ -226,6 +235,12 @@ module udc_ich
       end
     end else if (serve_third) begin
       lookup_write[2] = 1'b1;
+    end else if (serve_first) begin
+      case (tag_d1.last_pix)
+        2'd0:    lookup_write[2] = 1'b1;
+        2'd1:    lookup_write[1] = 1'b1;
+        default: lookup_write[0] = 1'b1;
+      endcase
     end
   end
 
@@ -596,6 +611,6 @@ module udc_ich
   // UNUSED INPUTS
   // The window and QP valids are checked against the pipeline in the bound checker.
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_d1, tag_d1, lbuf_ich_above_valid, rc_ich_qp_valid, pred_ich_rec_tag};
+  assign unused_inputs = ^{cfg_sets, tag_d1, lbuf_ich_above_valid, rc_ich_qp_valid, pred_ich_rec_tag};
 
 endmodule
