@@ -180,6 +180,20 @@ reconstruction arrives. This relies on the front end's cadence: group
 ``n - 3`` at least 7 cycles and group ``n - 4`` at least 10 cycles before
 group ``n``, which the checker asserts.
 
+Pixel 0 is compared in the cycle its group arrives, so that path starts at the
+input port. We keep it short:
+
+- The comparator inputs are selected from registered state only. The second and
+  third lookups take priority and the arriving pixel is the default, because a
+  new group never arrives while one of them is served. The group valid only
+  drives write enables.
+- Pixel 0 is never padded, so it bypasses the padding mux.
+- The lookup takes ``wide`` and the enable from per-set registers instead of
+  ``cfg_sets``, because a set settles ``CfgSettleCycles`` before its first group.
+- Luma never exceeds ``InSampleW`` bits, so its top bit is cleared where a
+  colour enters the unit and synthesis drops it from the history, the queue,
+  the comparators and the select.
+
 Entropy coder
 ~~~~~~~~~~~~~
 

@@ -75,6 +75,36 @@ module udc_ich
     return least;
   endfunction
 
+  // Luma never passes InSampleW bits, so its top bit is dropped wherever a colour enters
+  // and the history, comparators and select carry it as a constant.
+  function automatic udc_pixel_t luma_trim(input udc_pixel_t pixel);
+    udc_pixel_t trimmed;
+    trimmed = pixel;
+    trimmed[0][SampleW-1:InSampleW] = '0;
+    return trimmed;
+  endfunction
+
+  // COLOUR INPUTS
+  udc_pixel_t [   GroupPix-1:0] group_pix;
+  udc_pixel_t [AboveWindow-1:0] above;
+  udc_pixel_t [   GroupPix-1:0] rec_pix;
+  logic       [   GroupPix-1:0] group_luma_top;
+  logic       [AboveWindow-1:0] above_luma_top;
+  logic       [   GroupPix-1:0] rec_luma_top;
+
+  always_comb begin
+    for (int j = 0; j < GroupPix; j++) begin
+      group_pix[j]      = luma_trim(ife_ich_group.pix[j]);
+      rec_pix[j]        = luma_trim(pred_ich_rec_pix[j]);
+      group_luma_top[j] = |ife_ich_group.pix[j][0][SampleW-1:InSampleW];
+      rec_luma_top[j]   = |pred_ich_rec_pix[j][0][SampleW-1:InSampleW];
+    end
+    for (int d = 0; d < AboveWindow; d++) begin
+      above[d]          = luma_trim(lbuf_ich_above[d]);
+      above_luma_top[d] = |lbuf_ich_above[d][0][SampleW-1:InSampleW];
+    end
+  end
+
   // SET REGISTERS
   // A set is written CfgSettleCycles or more before its first group arrives, so what the
   // lookup needs from it is registered and no path runs from cfg_sets into the comparators.
@@ -108,8 +138,7 @@ module udc_ich
   // padding repeats the last real pixel
   always_comb begin
     for (int j = 0; j < GroupPix; j++) begin
-      pix_d1[j] = (j > int'(tag_d1.last_pix)) ? ife_ich_group.pix[tag_d1.last_pix] :
-          ife_ich_group.pix[j];
+      pix_d1[j] = (j > int'(tag_d1.last_pix)) ? group_pix[tag_d1.last_pix] : group_pix[j];
     end
   end
 
@@ -217,7 +246,7 @@ module udc_ich
       lookup_slice_first = slice_first_q2;
       lookup_last        = 1'b1;
     end else begin
-      lookup_pix         = ife_ich_group.pix[0];
+      lookup_pix         = group_pix[0];
       lookup_wide        = wide_d1;
       lookup_slice_first = tag_d1.slice_first;
       lookup_last        = (tag_d1.last_pix == 2'd0);
@@ -264,7 +293,7 @@ module udc_ich
       assign present = history_valid_q[k];
     end else begin : g_shared
       assign source  = shared_pix;
-      assign colour  = above_compare ? lbuf_ich_above[k-WindowBase] : history_colour_q[k];
+      assign colour  = above_compare ? above[k-WindowBase] : history_colour_q[k];
       assign wide    = shared_wide;
       assign present = above_compare || history_valid_q[k];
     end
@@ -309,7 +338,7 @@ module udc_ich
   // The window wins a tie, because the group that looks up then never uses these entries.
   always_ff @(posedge clk) begin
     if (above_compare) begin
-      top_colour_q <= lbuf_ich_above;
+      top_colour_q <= above;
     end else if (lookup_valid && lookup_last) begin
       top_colour_q <= history_colour_q[Slots-1:WindowBase];
     end
@@ -332,7 +361,7 @@ module udc_ich
 
       always_comb begin
         for (int c = 0; c < NumComp; c++) begin
-          need[c] = need_therm(above_pix_d3[s][c], lbuf_ich_above[d][c]);
+          need[c] = need_therm(above_pix_d3[s][c], above[d][c]);
         end
       end
 
@@ -480,12 +509,12 @@ module udc_ich
       logic repeated;
       repeated = 1'b0;
       for (int l = j + 1; l < GroupPix; l++) begin
-        if (l <= int'(pred_ich_rec_tag.last_pix) && pred_ich_rec_pix[l] == pred_ich_rec_pix[j]) begin
+        if (l <= int'(pred_ich_rec_tag.last_pix) && rec_pix[l] == rec_pix[j]) begin
           repeated = 1'b1;
         end
       end
       if (j <= int'(pred_ich_rec_tag.last_pix) && !repeated) begin
-        rec_front[rec_distinct] = pred_ich_rec_pix[j];
+        rec_front[rec_distinct] = rec_pix[j];
         rec_distinct            = rec_distinct + DistinctW'(1);
       end
     end
@@ -611,6 +640,7 @@ module udc_ich
   // UNUSED INPUTS
   // The window and QP valids are checked against the pipeline in the bound checker.
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_sets, tag_d1, lbuf_ich_above_valid, rc_ich_qp_valid, pred_ich_rec_tag};
+  assign unused_inputs = ^{cfg_sets, tag_d1, lbuf_ich_above_valid, rc_ich_qp_valid,
+                           pred_ich_rec_tag, group_luma_top, above_luma_top, rec_luma_top};
 
 endmodule
