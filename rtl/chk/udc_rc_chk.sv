@@ -12,6 +12,7 @@ module udc_rc_chk
     input logic                       rc_pred_qp_valid,
     input logic          [   QpW-1:0] rc_pred_qp,
     input logic                       pred_rc_size_valid,
+    input logic          [ SizeW-1:0] pred_rc_size,
     input udc_gtag_t                  pred_rc_size_tag,
     input logic                       rc_ec_stuff_valid,
     input logic          [StuffW-1:0] rc_ec_stuff,
@@ -72,6 +73,8 @@ module udc_rc_chk
   logic signed   [     RcW-1:0]              line_budget;
   logic signed   [     RcW-1:0]              slice_budget;
   logic signed   [     RcW-1:0]              size_cap;
+  logic signed   [     RcW-1:0]              fill_q;  // C(n - 1) of the last size
+  logic signed   [     RcW-1:0]              fill_plain;  // C(n - 1) + S(n)
 
   // The counters wrap, so only their differences are compared.
   assign open_now = req_count_q - size_count_q;
@@ -82,6 +85,15 @@ module udc_rc_chk
        pred_rc_qp_req_tag.line == last_line_q + LineW'(1));
 
   assign size_cap = (size_rate_sum <= size_room) ? size_rate_sum : size_room;
+  assign fill_plain = (pred_rc_size_tag.slice_first ? '0 : fill_q) + RcW'(pred_rc_size);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= '0;
+    end else if (pred_rc_size_valid) begin
+      fill_q <= c_next;
+    end
+  end
 
   // Line and slice budgets of the group in the size stage
   assign size_cfg = cfg_sets[pred_rc_size_tag.set_id];
@@ -267,6 +279,12 @@ module udc_rc_chk
       pred_rc_size_valid && pred_rc_size_tag.slice_last |-> c_next <= slice_budget)
   else $error("C(n) %0d above SB - X = %0d at the end of the slice", c_next, slice_budget);
 
+  // Stuffing adds exactly what lifts C(n) to R(n - K), and nothing to a group already above it.
+  stuff_exact_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pred_rc_size_valid |-> c_next == ((fill_plain >= size_removal) ? fill_plain : size_removal))
+  else $error("C(n) %0d is not max(C(n - 1) + S(n), R(n - K))", c_next);
+
   no_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !rc_stat_overflow)
   else $error("virtual buffer overflow");
@@ -306,6 +324,7 @@ bind udc_rc udc_rc_chk u_rc_chk (
     .rc_pred_qp_valid    (rc_pred_qp_valid),
     .rc_pred_qp          (rc_pred_qp),
     .pred_rc_size_valid  (pred_rc_size_valid),
+    .pred_rc_size        (pred_rc_size),
     .pred_rc_size_tag    (pred_rc_size_tag),
     .rc_ec_stuff_valid   (rc_ec_stuff_valid),
     .rc_ec_stuff         (rc_ec_stuff),

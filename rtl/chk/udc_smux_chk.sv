@@ -207,6 +207,195 @@ module udc_smux_chk
       plan_slice_end |-> ((requested_q | requested_now) & ~(done_q | sub_last_hit)) == '0)
   else $error("slice ended before a substream's last word was taken");
 
+  // REQUEST ORDER
+  // A reference of the specification's request rule runs on the group lengths: a queue of
+  // steps, each the words taken of substreams 0, 1 and 2 in that order. Every planned lane must
+  // name the substream the reference gives for that word, and the plan must end the slice on
+  // exactly the reference's last word.
+  localparam int OrderDepth = 64;
+  localparam int OrderPtrW = $clog2(OrderDepth);
+  localparam int OrderWordsW = 3;  // words of one substream in one step, up to 7
+  localparam int OrderFunnelW = 8;
+  localparam int OrderSumW = 6;
+
+  typedef struct packed {
+    logic                                      last;
+    logic [NumSubstreams-1:0][OrderWordsW-1:0] words;
+  } order_step_t;
+
+  order_step_t order_q[OrderDepth];
+  logic [OrderPtrW:0] order_wr_q;
+  logic [OrderPtrW:0] order_rd_q;
+  logic [NumSubstreams-1:0][OrderFunnelW-1:0] order_funnel_q;
+  logic order_open_q;  // a slice's steps are queued
+  logic [OrderSumW-1:0] order_taken_q;
+  order_step_t order_init;
+  order_step_t order_step;
+  logic [NumSubstreams-1:0][OrderFunnelW-1:0] order_left;
+  logic [NumSubstreams-1:0][OrderFunnelW-1:0] order_refill;
+  logic [MaxSeW-1:0] order_max_se;
+  logic [1:0] order_subs;
+  order_step_t order_head;
+  order_step_t order_next;
+  logic order_head_valid;
+  logic order_next_valid;
+  logic [OrderSumW-1:0] order_head_total;
+  logic [OrderSumW-1:0] order_next_total;
+  logic [OrderSumW-1:0] order_head_left;
+  logic [OrderSumW-1:0] order_room;
+  logic [OrderSumW-1:0] order_count;
+  logic [OrderSumW-1:0] order_taken;
+  logic order_head_done;
+  logic order_next_done;
+  logic order_lanes_ok;
+  logic order_expect_end;
+
+  typedef logic [NumSubstreams-1:0][OrderWordsW-1:0] order_words_t;
+
+  function automatic logic [OrderSumW-1:0] step_total(input order_words_t words);
+    return OrderSumW'(words[0]) + OrderSumW'(words[1]) + OrderSumW'(words[2]);
+  endfunction
+
+  // Substream of word index of a step, from the words of substreams 0 and 1
+  function automatic logic [1:0] step_sub(input logic [OrderWordsW-1:0] first,
+                                          input logic [OrderWordsW-1:0] second,
+                                          input logic [OrderSumW-1:0] index);
+    if (index < OrderSumW'(first)) begin
+      return 2'd0;
+    end else if (index < OrderSumW'(first) + OrderSumW'(second)) begin
+      return 2'd1;
+    end
+    return 2'd2;
+  endfunction
+
+  assign order_max_se = cfg_sets[ec_smux_len.tag.set_id].max_se;
+  assign order_subs   = cfg_sets[ec_smux_len.tag.set_id].active_substreams;
+
+  // Steps of one group
+  always_comb begin
+    order_init.last = 1'b0;
+    order_step.last = 1'b0;
+    for (int sub = 0; sub < NumSubstreams; sub++) begin
+      order_init.words[sub] = (2'(sub) < order_subs) ?
+          OrderWordsW'((OrderFunnelW'(order_max_se) + OrderFunnelW'(MuxWordW - 1)) >> 4) : '0;
+      order_left[sub] = (order_open_q ? order_funnel_q[sub] :
+                         OrderFunnelW'(order_init.words[sub]) << 4) -
+          OrderFunnelW'(ec_smux_len.len[sub]);
+      if ((2'(sub) < order_subs) && (order_left[sub] < OrderFunnelW'(order_max_se))) begin
+        order_step.words[sub] = OrderWordsW'((OrderFunnelW'(order_max_se) - order_left[sub] +
+                                              OrderFunnelW'(MuxWordW - 1)) >> 4);
+      end else begin
+        order_step.words[sub] = '0;
+      end
+      order_refill[sub] = order_left[sub] + (OrderFunnelW'(order_step.words[sub]) << 4);
+    end
+  end
+
+  // A slice's first lengths also queue its initial step, and its last lengths mark the step
+  // queued last.
+  logic [OrderPtrW-1:0] order_init_ptr;
+  logic [  OrderPtrW:0] order_step_ptr;
+  logic [  OrderPtrW:0] order_wr_next;
+
+  assign order_init_ptr = order_wr_q[OrderPtrW-1:0];
+  assign order_step_ptr = order_open_q ? order_wr_q : order_wr_q + 1'b1;
+  assign order_wr_next = order_step_ptr +
+      (OrderPtrW + 1)'(!ec_smux_len.tag.slice_last && (order_step.words != '0));
+
+  always_ff @(posedge clk) begin
+    if (ec_smux_len_valid) begin
+      if (!order_open_q) begin
+        order_q[order_init_ptr] <= order_init;
+      end
+      if (!ec_smux_len.tag.slice_last) begin
+        order_q[order_step_ptr[OrderPtrW-1:0]] <= order_step;
+      end
+      if (ec_smux_len.tag.slice_last) begin
+        order_q[order_step_ptr[OrderPtrW-1:0]-1'b1].last <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_wr_q     <= '0;
+      order_open_q   <= 1'b0;
+      order_funnel_q <= '0;
+    end else if (ec_smux_len_valid) begin
+      order_wr_q     <= order_wr_next;
+      order_open_q   <= !ec_smux_len.tag.slice_last;
+      order_funnel_q <= order_refill;
+    end
+  end
+
+  // Words of this plan against the head step and the one behind it
+  assign order_head       = order_q[order_rd_q[OrderPtrW-1:0]];
+  assign order_next       = order_q[order_rd_q[OrderPtrW-1:0]+1'b1];
+  assign order_head_valid = order_wr_q != order_rd_q;
+  assign order_next_valid = (order_wr_q - order_rd_q > (OrderPtrW + 1)'(1)) && !order_head.last;
+  assign order_head_total = step_total(order_head.words);
+  assign order_next_total = step_total(order_next.words);
+  assign order_head_left  = order_head_valid ? order_head_total - order_taken_q : '0;
+  assign order_room       = order_head_left + (order_next_valid ? order_next_total : '0);
+  assign order_taken      = order_taken_q + order_count;
+
+  always_comb begin
+    order_count    = '0;
+    order_lanes_ok = 1'b1;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (lane_valid[lane]) begin
+        order_count = order_count + OrderSumW'(1);
+        if (OrderSumW'(lane) >= order_room) begin
+          order_lanes_ok = 1'b0;
+        end else if (OrderSumW'(lane) < order_head_left) begin
+          order_lanes_ok &= lane_sub[lane] ==
+              step_sub(order_head.words[0], order_head.words[1], order_taken_q + OrderSumW'(lane));
+        end else begin
+          order_lanes_ok &= lane_sub[lane] == step_sub(order_next.words[0], order_next.words[1],
+                                                       OrderSumW'(lane) - order_head_left);
+        end
+      end
+    end
+  end
+
+  assign order_head_done = order_head_valid && (order_taken >= order_head_total);
+  assign order_next_done = order_head_done && order_next_valid &&
+      (order_taken - order_head_total >= order_next_total);
+  assign order_expect_end = (order_head_done && order_head.last &&
+                             (order_taken == order_head_total)) ||
+      (order_next_done && order_next.last && (order_taken - order_head_total == order_next_total));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_rd_q    <= '0;
+      order_taken_q <= '0;
+    end else if (plan_go) begin
+      if (order_next_done) begin
+        order_rd_q    <= order_rd_q + (OrderPtrW + 1)'(2);
+        order_taken_q <= '0;
+      end else if (order_head_done) begin
+        order_rd_q    <= order_rd_q + (OrderPtrW + 1)'(1);
+        order_taken_q <= order_taken - order_head_total;
+      end else begin
+        order_taken_q <= order_taken;
+      end
+    end
+  end
+
+  mux_order_a :
+  assert property (@(posedge clk) disable iff (!checking) plan_go |-> order_lanes_ok)
+  else $error("mux words out of the request order");
+
+  mux_slice_end_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      plan_go |-> plan_slice_end == order_expect_end)
+  else $error("slice end %0d where the request rule gives %0d", plan_slice_end, order_expect_end);
+
+  order_depth_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      order_wr_q - order_rd_q < (OrderPtrW + 1)'(OrderDepth - 1))
+  else $error("request order reference full");
+
   // COVERAGE
   tail_hold_c :
   cover property (@(posedge clk) disable iff (!checking) step_fire && step_final);
