@@ -31,6 +31,13 @@ case "$BUILD" in
   *) build_dir=$ROOT/$BUILD ;;
 esac
 
+# A coverage build (COVERAGE=1) keeps its own folders, so that its slower
+# objects never replace those of the plain build.
+COVERAGE=${COVERAGE:-0}
+suffix=""
+[[ $COVERAGE == 1 ]] && suffix=-cov
+export COVERAGE
+
 # Another RTL tree builds into folders of its own, named after its path, so
 # that runs on different trees never share objects, logs or results.
 if [[ -n $rtl_arg ]]; then
@@ -41,12 +48,12 @@ if [[ -n $rtl_arg ]]; then
   fi
   RTL=$(cd "$rtl_arg" && pwd)
   key=$(printf '%s' "$RTL" | cksum | cut -d' ' -f1)
-  TB=$build_dir/tb-rtl-$key
-  UNIT_BUILD=$build_dir/unit-rtl-$key
+  TB=$build_dir/tb-rtl-$key$suffix
+  UNIT_BUILD=$build_dir/unit-rtl-$key$suffix
 else
   RTL=$ROOT/rtl
-  TB=$build_dir/tb
-  UNIT_BUILD=$build_dir/unit
+  TB=$build_dir/tb$suffix
+  UNIT_BUILD=$build_dir/unit$suffix
 fi
 
 mkdir -p "$TB/logs" "$TB/frames" "$TB/out" "$TB/lists"
@@ -177,12 +184,23 @@ if [[ ${#ordered[@]} -gt 0 ]]; then
     --assert --x-assign unique --x-initial unique --x-initial-edge
     --top-module udc_tb_top -Mdir "$obj" -o udc_tb
     "$RTL/lint_waivers.vlt"
-    -f "$TB/lists/udc_top.f" -f "$TB/lists/udc_chk.f"
+    -f "$TB/lists/udc_top.f"
     "$ROOT/dv/tb/udc_tb_top.sv"
   )
+  [[ $COVERAGE == 1 ]] || verilator_flags+=(-f "$TB/lists/udc_chk.f")
   for source in "$ROOT"/dv/tb/*.cpp; do
     verilator_flags+=("$source")
   done
+  # The coverage build leaves the checkers out, which halves its compile time,
+  # and adds the cover points and the dump of the counters at the end of a run.
+  if [[ $COVERAGE == 1 ]]; then
+    echo "bind udc_tb_top udc_cov_dump u_cov_dump ();" >"$TB/lists/udc_cov_bind.sv"
+    verilator_flags+=(
+      --coverage-line --coverage-user "$ROOT/dv/cov/udc_cov.vlt"
+      "$ROOT/dv/tb/udc_tb_cover.sv" "$ROOT/dv/cov/udc_cov_dump.sv" "$TB/lists/udc_cov_bind.sv"
+      "$ROOT/dv/cov/udc_cov_dump.cpp"
+    )
+  fi
   verilator_flags+=(
     -CFLAGS "-std=c++17 -I$ROOT/dv/model -I$ROOT/dv/tb"
     -LDFLAGS "$TB/model/libudc_model.a"

@@ -42,6 +42,16 @@ done
 
 mkdir -p "$obj"
 
+# COVERAGE
+# With COVERAGE=1 the bench counts lines and branches and writes them when it
+# is finalized. The dump module is bound to the bench top from a file made here.
+coverage=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  cov=$(cd "$unit/../cov" && pwd)
+  echo "bind $top udc_cov_dump u_cov_dump ();" >"$obj/udc_cov_bind.sv"
+  coverage=(--coverage-line --coverage-user "$cov/udc_cov.vlt" "$cov/udc_cov_dump.sv" "$obj/udc_cov_bind.sv" "$cov/udc_cov_dump.cpp")
+fi
+
 # Verilator rewrites every generated file, so files whose text did not change
 # get their old times back and make compiles only what a change touched.
 keep=$(mktemp -d)
@@ -52,6 +62,7 @@ verilator --cc --exe \
   --assert --x-assign unique --x-initial unique \
   --top-module "$top" -Mdir "$obj" -o "$exe" \
   "$rtl/lint_waivers.vlt" "+incdir+$rtl" "${files[@]}" "${bench[@]}" "$unit/common/udc_unit.cpp" \
+  "${coverage[@]}" \
   -CFLAGS "-std=c++17 -I$model_dir -I$unit/common" \
   -LDFLAGS "$model_lib"
 
