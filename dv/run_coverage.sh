@@ -21,25 +21,19 @@ fail() {
 for tool in verilator verilator_coverage python3; do
   command -v "$tool" >/dev/null || fail "$tool is not on PATH"
 done
-for file in dv/cov/tests.txt dv/cov/cover_points.txt dv/cov/exclusions.txt dv/cov/cov_summary.py; do
+for file in dv/cov/cover_points.txt dv/cov/exclusions.txt dv/cov/cov_summary.py; do
   [[ -f $file ]] || fail "$file is missing"
 done
 
 # TESTS
-# Every run of the coverage build writes one counter file into the data folder.
+# Every case and unit bench runs, because the whole set takes about as long as
+# the coverage build. Each run writes one counter file into the data folder.
 rm -rf "$OUT"
 mkdir -p "$OUT/data"
-only=()
-while read -r name _; do
-  [[ -z $name || $name == \#* ]] && continue
-  only+=(--only "$name")
-done <dv/cov/tests.txt
-[[ ${#only[@]} -gt 0 ]] || fail "dv/cov/tests.txt names no test"
-
-echo "coverage: running $((${#only[@]} / 2)) tests on $JOBS jobs"
-COVERAGE=1 UDC_COVERAGE_DIR=$OUT/data JOBS=$JOBS BUILD=$BUILD bash dv/run_tests.sh "${only[@]}" >"$OUT/tests.txt" 2>&1
+echo "coverage: building with coverage and running every test on $JOBS jobs"
+COVERAGE=1 UDC_COVERAGE_DIR=$OUT/data JOBS=$JOBS BUILD=$BUILD bash dv/run_tests.sh >"$OUT/tests.txt" 2>&1
 tests_rc=$?
-grep -E '^(PASS|FAIL|KNOWN-FAIL) |passed, ' "$OUT/tests.txt"
+grep -E '^(FAIL|KNOWN-FAIL) |passed, ' "$OUT/tests.txt"
 [[ $tests_rc == 0 ]] || fail "a test failed (see $OUT/tests.txt)"
 echo "coverage: tests took $((SECONDS - start)) s"
 

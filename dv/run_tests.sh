@@ -191,7 +191,7 @@ if [[ ${#ordered[@]} -gt 0 ]]; then
   for source in "$ROOT"/dv/tb/*.cpp; do
     verilator_flags+=("$source")
   done
-  # The coverage build leaves the checkers out, which halves its compile time,
+  # The coverage build leaves the checkers out to shorten its compile,
   # and adds the cover points and the dump of the counters at the end of a run.
   if [[ $COVERAGE == 1 ]]; then
     echo "bind udc_tb_top udc_cov_dump u_cov_dump ();" >"$TB/lists/udc_cov_bind.sv"
