@@ -60,12 +60,12 @@ FILE_TEST = {
     "udc_ec_packer.sv": "random_1",
     "udc_ife.sv": "framing_error",
     "udc_ife_deal.sv": "framing_error",
-    "udc_ife_csc.sv": "corpus_8bpp",
+    "udc_ife_csc.sv": "random_1",
     "udc_cfg.sv": "frames_new_set",
     "udc_cfg_derive.sv": "random_1",
     "udc_cfg_regs.sv": "reg_access",
     "udc_pkt.sv": "backpressure_long",
-    "udc_stat.sv": "reg_access",
+    "udc_stat.sv": "random_1",
 }
 
 # Signal names of control state: valids, readies, enables, states, counters and pointers
@@ -318,10 +318,16 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows of the first draw, half of each class")
     parser.add_argument("--add", type=int, default=0, help="rows to append to an existing table, half of each class")
     parser.add_argument("--unit", action="append", default=[], help="draw added rows from this unit only")
+    parser.add_argument("--file", action="append", default=[], help="draw added rows from this RTL file only")
     parser.add_argument("--print", action="store_true", help="print the pools and the draw, write nothing")
     args = parser.parse_args()
 
     order = draw()
+    files = {"rtl/" + os.path.basename(name) for name in args.file}
+    known = {row["file"] for rows in order.values() for row in rows}
+    if files - known:
+        print("no candidate lines in %s" % ", ".join(sorted(files - known)), file=sys.stderr)
+        return 1
     existing = read_table()
     if args.print:
         for cls, rows in order.items():
@@ -341,15 +347,19 @@ def main():
     per_class = {"control": want // 2, "datapath": want - want // 2}
     for cls in ("control", "datapath"):
         keys = [(row["file"], row["line"]) for row in order[cls]]
-        # a draw from chosen units goes on past the last row already drawn from those units
+        # a draw from chosen units or files goes on past the last row already drawn from them
         units = {(row["file"], row["line"]): row["unit"] for row in order[cls]}
-        mine = [k for k in used if k in keys and (not args.unit or units[k] in args.unit)]
+
+        def chosen(key):
+            return (not args.unit or units[key] in args.unit) and (not files or key[0] in files)
+
+        mine = [k for k in used if k in keys and chosen(k)]
         start = 1 + max([keys.index(k) for k in mine] or [-1])
         taken = 0
         for row in order[cls][start:]:
             if taken == per_class[cls]:
                 break
-            if args.unit and row["unit"] not in args.unit:
+            if not chosen((row["file"], row["line"])):
                 continue
             if (row["file"], row["line"]) in used:
                 continue
