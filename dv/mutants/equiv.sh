@@ -55,7 +55,7 @@ engine smtbmc bitwuzla
 EQY
 
 cd "$work"
-if eqy -f "$id.eqy" -j "$(nproc)" >"$work/eqy.log" 2>&1 && grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
+if eqy -f "$id.eqy" -j "${EQY_JOBS:-2}" >"$work/eqy.log" 2>&1 && grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
   echo "equiv $id PASS: gold and gate $top are equivalent (log $work/eqy.log)"
 else
   tail -20 "$work/eqy.log"
