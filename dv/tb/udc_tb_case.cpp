@@ -159,7 +159,10 @@ struct Parser {
         fault.count = kv.count("count") ? to_int(kv["count"]) : 1;
       }
       const std::string images = kv.count("image") ? kv["image"] : kv["images"];
-      for (const std::string& image : split(images, ',')) add_frame(image, fault);
+      for (const std::string& image : split(images, ',')) {
+        add_frame(image, fault);
+        if (kv.count("source_gap")) run().frames.back().source_gap = to_int(kv["source_gap"]);
+      }
     } else if (cmd == "source") {
       SourceSpec& s = run().source;
       std::vector<std::string> bare;
@@ -215,6 +218,7 @@ struct Parser {
         if (w[i] == "latency") run().check_latency = true;
         else if (w[i] == "start_hold") run().check_start_hold = true;
         else if (w[i] == "timeline") run().check_timeline = true;
+        else if (w[i] == "qp_level") run().check_qp_level = true;
         else if (w[i].rfind("hold_reference=", 0) == 0) run().hold_reference = w[i].substr(15);
         else throw std::runtime_error("unknown check " + w[i]);
       }
@@ -224,6 +228,7 @@ struct Parser {
         else if (w[i] == "timeline") run().measure_timeline = true;
         else if (w[i] == "psnr") run().measure_psnr = true;
         else if (w[i] == "first_groups") run().measure_first_groups = true;
+        else if (w[i] == "joins") run().measure_joins = true;
         else if (w[i].rfind("target=", 0) == 0) run().psnr_target = std::stod(w[i].substr(7));
         else throw std::runtime_error("unknown measurement " + w[i]);
       }
@@ -233,6 +238,10 @@ struct Parser {
       if (kv.count("allow")) run().irq_allowed |= irq_bits(kv["allow"]);
       if (kv.count("stall")) run().expect_stall = to_int(kv["stall"]);
       if (kv.count("fullness")) run().expect_fullness = to_int(kv["fullness"]);
+      if (kv.count("join")) {
+        run().expect_join = to_int(kv["join"]);
+        run().measure_joins = true;
+      }
       if (kv.count("modes")) run().require_modes = mode_list(kv["modes"]);
     } else if (cmd == "sweep") {
       sweep(key_values(w, 1));

@@ -22,6 +22,7 @@ struct FrameSpec {
   std::string image;
   int cfg = 0;                 // configuration the stimulus is built for
   bool commit_before = false;  // commit cfg before the frame starts
+  int source_gap = -1;         // idle cycles before each of its lines, -1 for the run's source
   Fault fault;
 };
 
@@ -58,11 +59,15 @@ struct RunSpec {
   bool measure_timeline = false;
   bool measure_psnr = false;
   bool measure_first_groups = false;
+  bool measure_joins = false;     // write-back of each core around every frame change
+  bool check_qp_level = false;    // a uniform QP table must set the QP it names
+  bool watch_underflow = false;   // UNDERFLOW may rise, and its first cycle is recorded
   double psnr_target = 0;  // dB, 0 when the run has no target
   uint32_t irq_required = 0;
   uint32_t irq_allowed = 0;  // may be set beyond the defaults
   long expect_stall = -1;    // stall cycles the run must show
   int expect_fullness = 0;   // percent of the headroom every flat-to-busy slice must reach
+  int expect_join = 0;       // a core must write the next frame's first group this many cycles after the last
   int commit_poll_gap = 0;
 };
 

@@ -237,7 +237,10 @@ void Env::sample() {
       } else if (sink_.mode == SinkPattern::Long) {
         for (int p : sink_.packets) chosen = chosen || p == out_packets_;
       }
-      if (chosen) stall_until_ = cycle_ + 1 + sink_.stall;
+      if (chosen) {
+        stall_until_ = cycle_ + 1 + sink_.stall;
+        if (stall_start_ < 0 && sink_.stall > 0) stall_start_ = cycle_ + 1;
+      }
     }
   }
 
@@ -335,6 +338,7 @@ void Env::clear_outputs() {
   out_packets_ = 0;
   out_bytes_ = 0;
   stall_until_ = -1;
+  stall_start_ = -1;
   for (auto& v : rec_) v.clear();
   for (auto& v : coded_) v.clear();
 }

@@ -193,6 +193,8 @@ class Env {
   // first half of an access: the setup phase happens in the next tick
   void apb_begin(bool write, uint32_t addr, uint32_t data, uint8_t strb);
   // between_phases runs after the setup tick, before the access phase
+  void apb_enable() { penable_ = true; }
+  void apb_abort() { psel_ = penable_ = false; }
   ApbResult apb_finish(const std::function<void()>& between_phases = nullptr);
 
   // source
@@ -218,6 +220,7 @@ class Env {
   void clear_outputs();
   long out_packets() const { return out_packets_; }
   long out_bytes() const { return out_bytes_; }
+  long sink_stall_start() const { return stall_start_; }  // first not-ready cycle of a chosen stall, -1 none
 
   // observation
   const std::array<std::vector<RecGroup>, kCores>& rec() const { return rec_; }
@@ -272,6 +275,7 @@ class Env {
   SinkPattern sink_;
   bool ready_now_ = true;
   long stall_until_ = -1;
+  long stall_start_ = -1;
   long out_packets_ = 0;
   long out_bytes_ = 0;
 

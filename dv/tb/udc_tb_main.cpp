@@ -275,6 +275,7 @@ int main(int argc, char** argv) {
   std::string first_diff;
   std::set<uint64_t> timelines;
   std::set<int> dvalues;
+  std::set<std::vector<int>> dsequences;  // D of each run's frames in order
   std::array<long, 4> modes{};
   std::vector<udc_tb::PsnrFigure> psnr;
   for (const udc_tb::RunReport& r : reports) {
@@ -291,16 +292,17 @@ int main(int argc, char** argv) {
     if (first_diff.empty()) first_diff = r.model_first_diff;
     timelines.insert(r.timeline_hash);
     for (int d : r.latency_d) dvalues.insert(d);
+    dsequences.insert(r.latency_d);
     for (size_t m = 0; m < modes.size(); ++m) modes[m] += r.modes[m];
     psnr.insert(psnr.end(), r.psnr.begin(), r.psnr.end());
   }
   bool check_timeline = false;
   for (const udc_tb::RunSpec& run : spec.runs) check_timeline = check_timeline || run.check_timeline;
   std::string timeline_failure;
-  if (check_timeline && (timelines.size() != 1 || dvalues.size() != 1)) {
+  if (check_timeline && (timelines.size() != 1 || dsequences.size() != 1)) {
     timeline_failure = std::to_string(timelines.size()) + " distinct output timelines and " +
-                       std::to_string(dvalues.size()) + " distinct D over " + std::to_string(reports.size()) +
-                       " runs, expected one of each";
+                       std::to_string(dsequences.size()) + " distinct D sequences over " +
+                       std::to_string(reports.size()) + " runs, expected one of each";
     pass = false;
   }
 

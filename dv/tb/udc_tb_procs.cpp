@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <climits>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -1086,6 +1087,288 @@ std::vector<RunReport> cfg_derive_sweep(const CaseSpec& spec, const Settings& se
   return out;
 }
 
+// LINK STALL MARGIN
+// The lag budget in cycles is the stall during which a core can keep coding:
+// each 3-cycle slot adds at most ceil(B / G) bits. A stall that starts after a
+// chosen packet runs the same as any longer one until it ends, so one long
+// stall shows the cycle UNDERFLOW first rises, and shorter runs confirm it.
+constexpr long kProbeStall = 4000;
+constexpr int kConfirmSteps = 8;
+
+std::vector<RunReport> stall_margin(const CaseSpec& spec, const Settings& settings, Corpus& corpus, unsigned seed) {
+  std::vector<RunReport> out;
+  udc::Config cfg;
+  std::string image = "noise";
+  std::vector<int> packets;
+  for (const auto& kv : spec.args) {
+    if (kv.first == "image") {
+      image = kv.second;
+    } else if (kv.first == "packets") {
+      std::stringstream ss(kv.second);
+      std::string item;
+      while (std::getline(ss, item, ':')) packets.push_back(std::stoi(item));
+    } else {
+      apply_config_key(cfg, kv.first, kv.second);
+    }
+  }
+  udc::Derived drv;
+  RunReport setup;
+  setup.label = "configuration";
+  if (udc::derive(cfg, drv, settings.impl) != udc::Status::Ok || packets.empty()) {
+    setup.fail("case error: the configuration is rejected by the model or no packet is given");
+    out.push_back(setup);
+    return out;
+  }
+  const long allowed = 3L * drv.lag / drv.group_rate_max;
+  std::printf("MEASURE %s lag budget %d bits at ceil(B / G) = %d bits per slot: a link stall of %ld cycles is "
+              "allowed\n",
+              spec.name.c_str(), drv.lag, drv.group_rate_max, allowed);
+
+  auto stalled_run = [&](int packet, long stall, bool allow_underflow) {
+    RunSpec run;
+    run.label = "stall " + std::to_string(stall) + " after packet " + std::to_string(packet);
+    run.configs.push_back(cfg);
+    FrameSpec frame;
+    frame.image = image;
+    frame.commit_before = true;
+    run.frames.push_back(frame);
+    run.sink.mode = SinkPattern::Long;
+    run.sink.stall = static_cast<int>(stall);
+    run.sink.packets.push_back(packet);
+    run.watch_underflow = allow_underflow;
+    run.irq_allowed = allow_underflow ? static_cast<uint32_t>(kIrqUnderflow) : 0u;
+    RunReport rep = execute_run(run, settings, corpus, seed);
+    out.push_back(rep);
+    return rep;
+  };
+
+  long least_margin = LONG_MAX;
+  for (int packet : packets) {
+    // the probe: the first UNDERFLOW of a stall longer than any budget
+    const RunReport probe = stalled_run(packet, kProbeStall, true);
+    if (probe.stall_start < 0) {
+      out.back().fail("the link stall never started");
+      continue;
+    }
+    if (probe.underflow_cycle < 0) {
+      out.back().fail("no UNDERFLOW within a stall of " + std::to_string(kProbeStall) + " cycles");
+      continue;
+    }
+    long survived = probe.underflow_cycle - probe.stall_start;
+
+    // the longest stall without UNDERFLOW, stepping down from the probe's figure
+    bool confirmed = false;
+    for (int step = 0; step < kConfirmSteps && survived > 0; ++step) {
+      const RunReport check = stalled_run(packet, survived, true);
+      if (check.underflow_cycle < 0) {
+        confirmed = true;
+        break;
+      }
+      --survived;
+    }
+    if (!confirmed) out.back().fail("UNDERFLOW still rises " + std::to_string(kConfirmSteps) +
+                                    " cycles below the probe's stall");
+
+    // the stall the budget allows must pass every check with UNDERFLOW clear
+    const RunReport budget = stalled_run(packet, allowed, false);
+    const long margin = survived - allowed;
+    least_margin = std::min(least_margin, margin);
+    std::printf("MEASURE %s stall after packet %d starting at cycle %ld: UNDERFLOW from cycle %ld, longest stall "
+                "without it %ld cycles%s, allowed %ld, margin %ld cycles; the allowed stall %s\n",
+                spec.name.c_str(), packet, probe.stall_start, probe.underflow_cycle, survived,
+                confirmed ? "" : " (not confirmed)", allowed, margin,
+                budget.pass() ? "passes" : "FAILS");
+  }
+  if (least_margin != LONG_MAX)
+    std::printf("MEASURE %s least stall margin %ld cycles over %zu stall positions\n", spec.name.c_str(),
+                least_margin, packets.size());
+  return out;
+}
+
+// RESET IN EVERY PHASE
+// rst_n in the middle of each kind of traffic, then an access and a start of
+// frame in the first cycle after the release. The frame offered then is
+// dropped because reset leaves no valid set, and a frame under a new set must
+// come out exactly as the model codes it.
+enum class ResetPhase { Idle, Input, Output, Derivation, Access };
+
+std::vector<RunReport> reset_phases(const Settings& settings, Corpus& corpus, unsigned seed) {
+  std::vector<RunReport> out;
+  udc::Config cfg = small_config(96, 4, 10, 128);
+  cfg.pic_height = 16;
+  const udc::Picture pic = make_picture(corpus.image("testsrc2"), cfg.pic_width, cfg.pic_height, cfg.bpc);
+  const udc::Picture pic_after = make_picture(corpus.image("noise"), cfg.pic_width, cfg.pic_height, cfg.bpc);
+  const size_t beats_per_frame = static_cast<size_t>(cfg.pic_height) * cfg.pic_width / kBeatPix;
+  const struct {
+    ResetPhase phase;
+    const char* label;
+  } phases[] = {{ResetPhase::Idle, "reset alone, block idle after a frame"},
+                {ResetPhase::Input, "reset during a frame's input"},
+                {ResetPhase::Output, "reset with output held by a stalled link"},
+                {ResetPhase::Derivation, "reset during a derivation"},
+                {ResetPhase::Access, "reset in the access phase of a write"}};
+  unsigned variant = 0;
+  for (const auto& ph : phases) {
+    RunReport rep;
+    rep.label = ph.label;
+    Env env(settings.plusargs, seed + variant++);
+    int seen = 0;
+    env.reset(kResetCycles);
+    env.tick(2);
+
+    // TRAFFIC BEFORE THE RESET
+    std::ostringstream before;
+    switch (ph.phase) {
+      case ResetPhase::Idle:
+        program_config(env, cfg, settings.impl, rep);
+        push_frame(env, cfg, pic, 0, false);
+        if (drain(env, frame_bytes(cfg), rep)) finish_frames(env, {expect(cfg, pic, 0, "testsrc2")}, settings, rep);
+        before << "frame of " << env.out_bytes() << " bytes sent and checked";
+        break;
+      case ResetPhase::Input: {
+        program_config(env, cfg, settings.impl, rep);
+        push_frame(env, cfg, pic, 0, false);
+        const size_t line5 = 5 * beats_per_frame / static_cast<size_t>(cfg.pic_height);
+        while (env.input_fire_cycle_of(line5) < 0 && env.cycle() < 100000) env.tick();
+        env.tick(7);
+        before << env.source_pos() << " of " << beats_per_frame << " input beats taken, " << env.out_bytes()
+               << " bytes out";
+        break;
+      }
+      case ResetPhase::Output: {
+        program_config(env, cfg, settings.impl, rep);
+        SinkPattern stall;
+        stall.mode = SinkPattern::Long;
+        stall.stall = 1000000;
+        stall.packets.push_back(3);
+        env.set_sink(stall);
+        push_frame(env, cfg, pic, 0, false);
+        while (!env.source_idle() && env.cycle() < 100000) env.tick();
+        env.tick(200);
+        if (env.sink_stall_start() < 0) rep.fail("the link stall never started");
+        before << "input complete, " << env.out_packets() << " packets out and the link stalled since cycle "
+               << env.sink_stall_start();
+        break;
+      }
+      case ResetPhase::Derivation: {
+        write_pending(env, cfg);
+        const ApbResult commit = env.apb_write(kRegCommit, 1);
+        env.tick(100);
+        const uint32_t status = env.apb_read(kRegStatus).data;
+        if ((status & kCfgStateMask) != kCfgStateBusy) rep.fail("derivation not busy before the reset: " + hex(status));
+        before << "commit at cycle " << commit.access_cycle << ", derivation busy";
+        break;
+      }
+      case ResetPhase::Access:
+        env.apb_begin(true, kRegPicSize, 0x00100040u, 0xf);
+        env.tick();
+        env.apb_enable();
+        before << "write of PIC_SIZE in its access phase";
+        break;
+    }
+
+    // THE RESET
+    env.assert_reset();
+    const long reset_at = env.cycle();
+    env.drop_pending();
+    env.clear_outputs();
+    env.set_sink(SinkPattern{});
+    env.tick(kResetCycles);
+    env.apb_abort();
+    env.tick(1);
+
+    // FIRST CYCLE AFTER THE RELEASE
+    const size_t first_beat = env.queue().size();
+    push_frame(env, cfg, pic, 1, false);
+    env.release_reset();
+    const long release = env.cycle();
+    ApbResult first;
+    uint32_t expect_data = 0;
+    const char* first_what = "";
+    switch (ph.phase) {
+      case ResetPhase::Idle:
+        first = env.apb_read(kRegStatus);
+        first_what = "read of STATUS";
+        break;
+      case ResetPhase::Input:
+        first = env.apb_write(kRegIrqEnable, 0x3f);
+        first_what = "write of IRQ_ENABLE";
+        break;
+      case ResetPhase::Output:
+        first = env.apb_read(kRegFrameCount);
+        first_what = "read of FRAME_COUNT";
+        break;
+      case ResetPhase::Derivation:
+        first = env.apb_write(kRegCommit, 1);
+        first_what = "write of COMMIT";
+        break;
+      case ResetPhase::Access:
+        first = env.apb_read(kRegPicSize);
+        first_what = "read of PIC_SIZE";
+        expect_data = 0x00400400u;
+        break;
+    }
+    if (first.error) rep.fail(std::string("the ") + first_what + " in the first cycle raises pslverr");
+    if (first.data != expect_data)
+      rep.fail(std::string("the ") + first_what + " in the first cycle returns " + hex(first.data) + ", expected " +
+               hex(expect_data));
+    if (ph.phase == ResetPhase::Input && env.apb_read(kRegIrqEnable).data != 0x3fu)
+      rep.fail("IRQ_ENABLE written in the first cycle does not hold its value");
+
+    // a derivation committed in the first cycle runs on the reset values
+    if (ph.phase == ResetPhase::Derivation) {
+      udc::Config reset_cfg;
+      reset_cfg.enable = false;
+      udc::Derived drv;
+      const udc::Status want = udc::derive(reset_cfg, drv, settings.impl);
+      const long end = first.access_cycle + kTderive;
+      const uint32_t busy = read_at(env, end - 1, kRegStatus).data;
+      const uint32_t done = read_at(env, end + 1, kRegStatus).data;
+      expect_status(rep, "E - 1 of the first-cycle commit", busy, {static_cast<int>(kCfgStateBusy), 0, 0});
+      expect_status(rep, "E + 1 of the first-cycle commit", done,
+                    {want == udc::Status::Ok ? static_cast<int>(kCfgStateValid) : static_cast<int>(kCfgStateError),
+                     static_cast<int>(want), want == udc::Status::Ok ? 1 : 0});
+      const uint32_t latency = env.apb_read(kRegDrvLatency).data;
+      if (want == udc::Status::Ok && latency != udc::derived_registers(drv).latency)
+        rep.fail("DRV_LATENCY of the reset values reads " + hex(latency) + ", model " +
+                 hex(udc::derived_registers(drv).latency));
+    } else {
+      const uint32_t status = env.apb_read(kRegStatus).data;
+      if (status != 0) rep.fail("STATUS after the reset is " + hex(status) + ", expected 0");
+    }
+    const uint32_t irq = env.apb_read(kRegIrqStatus).data;
+    const uint32_t irq_allowed = ph.phase == ResetPhase::Derivation ? static_cast<uint32_t>(kIrqCfgDone) : 0u;
+    if (irq & ~irq_allowed) rep.fail("IRQ_STATUS after the reset is " + hex(irq));
+    const uint32_t count = env.apb_read(kRegFrameCount).data;
+    if (count != 0) rep.fail("FRAME_COUNT after the reset is " + std::to_string(count));
+
+    // the frame offered in the first cycle is taken and dropped
+    if (!drain(env, 0, rep)) {
+      out.push_back(rep);
+      continue;
+    }
+    const long first_taken = env.input_fire_cycle_of(first_beat);
+    if (first_taken < 0) rep.fail("the start of frame offered in the first cycle is never taken");
+    if (!env.beats().empty()) rep.fail(std::to_string(env.beats().size()) + " output beats for a frame without a valid set");
+    rep.note("before the reset: " + before.str() + "; rst_n low from cycle " + std::to_string(reset_at) +
+             ", released for cycle " + std::to_string(release) + "; the " + first_what + " completed at cycle " +
+             std::to_string(first.access_cycle) + " (" + std::to_string(first.wait) +
+             " wait), the start of frame offered then was taken at cycle " + std::to_string(first_taken));
+
+    // a normal frame under a new set
+    program_config(env, cfg, settings.impl, rep);
+    push_frame(env, cfg, pic_after, 2, false);
+    if (drain(env, frame_bytes(cfg), rep)) {
+      const std::vector<ExpectedFrame> frames = {expect(cfg, pic_after, 2, "noise")};
+      finish_frames(env, frames, settings, rep);
+      check_statistics(env, frames, rep);
+    }
+    assertions(env, seen, rep);
+    out.push_back(rep);
+  }
+  return out;
+}
+
 }  // namespace
 
 std::vector<RunReport> run_procedure(const CaseSpec& spec, const Settings& settings, Corpus& corpus) {
@@ -1095,6 +1378,8 @@ std::vector<RunReport> run_procedure(const CaseSpec& spec, const Settings& setti
   else if (spec.procedure == "reset_first_cycle") reports = reset_first_cycle(settings, corpus, spec.seed);
   else if (spec.procedure == "reg_races") reports = reg_races(settings, corpus, spec.seed);
   else if (spec.procedure == "cfg_derive_sweep") reports = cfg_derive_sweep(spec, settings, corpus, spec.seed);
+  else if (spec.procedure == "stall_margin") reports = stall_margin(spec, settings, corpus, spec.seed);
+  else if (spec.procedure == "reset_phases") reports = reset_phases(settings, corpus, spec.seed);
   else {
     RunReport r;
     r.fail("unknown procedure " + spec.procedure);

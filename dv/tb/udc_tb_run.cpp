@@ -1,9 +1,11 @@
 #include "udc_tb_run.h"
 
 #include <algorithm>
+#include <climits>
 #include <cmath>
 #include <cstdio>
 #include <fstream>
+#include <functional>
 #include <limits>
 #include <map>
 #include <random>
@@ -119,6 +121,8 @@ class Runner {
   void do_actions();
   void finish();
   void check_start_hold(const std::vector<ExpectedFrame>& expected);
+  void report_joins();
+  void check_qp_level(const std::vector<ExpectedFrame>& expected);
   long expected_bytes() const;
   size_t last_used_index(size_t f) const;
 
@@ -220,7 +224,7 @@ void Runner::push_frame(int f) {
       beat.user = y == 0 && b == 0;
       beat.last = b == count - 1 && !(fault.kind == Fault::EarlyUser && y == fault.line);
       beat.gated = beat.user;
-      beat.gap_before = idle(b == 0);
+      beat.gap_before = fs.source_gap >= 0 ? (b == 0 && y > 0 ? fs.source_gap : 0) : idle(b == 0);
       const int sy = std::min(y, cfg.pic_height - 1);
       const udc::LineCarry carry = udc::line_carry(cfg, sy);
       for (int px = 0; px < kBeatPix; ++px) {
@@ -318,7 +322,8 @@ RunReport Runner::go() {
   env_.reset(kResetCycles);
   env_.tick(2);
   // irq marks the first cycle of an unexpected event
-  const uint32_t watch = (kIrqUnderflow | kIrqOverflow) & ~run_.irq_required & ~run_.irq_allowed;
+  uint32_t watch = (kIrqUnderflow | kIrqOverflow) & ~run_.irq_required & ~run_.irq_allowed;
+  if (run_.watch_underflow) watch = kIrqUnderflow;
   env_.apb_write(kRegIrqEnable, watch);
   for (int f = 0; f < static_cast<int>(plan_.size()); ++f) push_frame(f);
 
@@ -482,6 +487,10 @@ void Runner::finish() {
     for (const OutBeat& b : env_.beats()) tl << (b.cycle - origin) << (b.last ? " last" : "") << "\n";
   }
   rep_.timeline_beats = static_cast<long>(env_.beats().size());
+  rep_.stall_start = env_.sink_stall_start();
+  if (run_.watch_underflow) rep_.underflow_cycle = env_.irq_first_cycle();
+  if (run_.measure_joins) report_joins();
+  if (run_.check_qp_level) check_qp_level(expected);
   rep_.stall_cycles = env_.stall_cycles();
   if (run_.expect_stall >= 0 && rep_.stall_cycles != run_.expect_stall)
     rep_.fail("input stalled for " + std::to_string(rep_.stall_cycles) + " cycles, expected " +
@@ -540,6 +549,103 @@ void Runner::check_start_hold(const std::vector<ExpectedFrame>& expected) {
       rep_.fail(os.str() + ": accepted before cycle " + std::to_string(earliest));
     else if (run_.check_start_hold && !prev.has_fault && offered >= 0 && offered <= earliest && start != earliest)
       rep_.fail(os.str() + ": expected exactly cycle " + std::to_string(earliest));
+  }
+}
+
+// FRAME JOINS
+// The last reconstruction a core writes for one frame and the first it writes
+// for the next, with the input beats around the start of frame.
+void Runner::report_joins() {
+  const auto& q = env_.queue();
+  for (size_t f = 1; f < plan_.size(); ++f) {
+    const long last = env_.input_fire_cycle_of(last_used_index(f - 1));
+    const long offered = env_.input_offer_cycle_of(plan_[f].first_index);
+    const long taken = env_.input_fire_cycle_of(plan_[f].first_index);
+    if (last < 0 || taken < 0 || plan_[f].first_index >= q.size()) continue;
+    rep_.note("input: frame " + std::to_string(f - 1) + " last beat taken at cycle " + std::to_string(last) +
+              ", frame " + std::to_string(f) + " start of frame offered at " + std::to_string(offered) +
+              " and taken at " + std::to_string(taken) + " (" + std::to_string(taken - last - 1) + " idle cycles)");
+  }
+  long closest = LONG_MAX;
+  for (int c = 0; c < kCores; ++c) {
+    const std::vector<RecGroup>& rec = env_.rec()[static_cast<size_t>(c)];
+    int frame = 0;
+    for (size_t i = 0; i + 1 < rec.size(); ++i) {
+      if (!rec[i].frame_last) continue;
+      const RecGroup& end = rec[i];
+      const RecGroup& next = rec[i + 1];
+      const long gap = next.cycle - end.cycle;
+      std::ostringstream os;
+      os << "core " << c << ": frame " << frame << " ends with line " << end.line << " group " << end.group
+         << " (components " << end.comp << ", set " << end.set_id << ") written back at cycle " << end.cycle
+         << ", the next frame's line " << next.line << " group " << next.group << " (components " << next.comp
+         << ", set " << next.set_id << ") at " << next.cycle << ", " << gap << " cycles later";
+      rep_.note(os.str());
+      closest = std::min(closest, gap);
+      ++frame;
+    }
+  }
+  if (run_.expect_join > 0 && closest > run_.expect_join)
+    rep_.fail("no core wrote a new frame's first group within " + std::to_string(run_.expect_join) +
+              " cycles of the previous frame's last group (closest " +
+              (closest == LONG_MAX ? std::string("none") : std::to_string(closest)) +
+              "), so the run does not exercise the frame change");
+}
+
+// QP LEVEL OF A UNIFORM TABLE
+// Groups whose QP comes from the table alone (not flat, not on a slice's first
+// line) start at the table's value and the guard can only raise them. The
+// point reaches its level when some of them sit exactly at it in the model's
+// trace, none below, and the block's QP_HIST shows the same count at the level.
+void Runner::check_qp_level(const std::vector<ExpectedFrame>& expected) {
+  for (size_t i = 0; i < expected.size(); ++i) {
+    const ExpectedFrame& e = expected[i];
+    const std::string tag = "frame " + std::to_string(e.index) + " (" + e.image + "): ";
+    const auto& table = e.cfg.qp_table;
+    if (std::adjacent_find(table.begin(), table.end(), std::not_equal_to<int>()) != table.end()) {
+      rep_.fail(tag + "QP level check on a table that is not uniform");
+      continue;
+    }
+    const int qp_max = 2 * (e.cfg.bpc - 1);
+    const int level = std::min(table[0], qp_max);
+    const udc::EncodeResult enc = udc::encode(e.cfg, e.picture, settings_.impl);
+    long set_by_table = 0;
+    long at = 0;
+    long below = 0;
+    long above = 0;
+    for (const udc::SliceResult& s : enc.slices) {
+      for (const udc::GroupTrace& tr : s.groups) {
+        if (tr.flat || tr.tag.line == 0) continue;
+        ++set_by_table;
+        if (tr.qp == level) ++at;
+        else if (tr.qp < level) ++below;
+        else ++above;
+      }
+    }
+    std::ostringstream os;
+    os << tag << "QP level " << level << ": " << at << " of " << set_by_table
+       << " groups set by the table are at the level, " << below << " below, " << above << " above";
+    if (i + 1 == expected.size()) {
+      long hist_below = 0;
+      long model_below = 0;
+      uint32_t hist_at = 0;
+      for (int q = 0; q < udc::kNumQp; ++q) {
+        const uint32_t got = env_.apb_read(kRegQpHist0 + 4u * static_cast<uint32_t>(q)).data;
+        if (q == level) hist_at = got;
+        if (q < level) {
+          hist_below += got;
+          model_below += enc.qp_hist[static_cast<size_t>(q)];
+        }
+      }
+      os << "; QP_HIST" << level << " " << hist_at << " (model " << enc.qp_hist[static_cast<size_t>(level)]
+         << "), " << hist_below << " groups below the level (model " << model_below << ", flat or first line)";
+      if (hist_at == 0 || hist_at != static_cast<uint32_t>(enc.qp_hist[static_cast<size_t>(level)]) ||
+          hist_below != model_below)
+        rep_.fail(os.str() + ": the block's QP statistics do not show the level");
+    }
+    rep_.note(os.str());
+    if (set_by_table == 0 || at == 0 || below > 0)
+      rep_.fail(os.str() + ": the point does not reach its QP level");
   }
 }
 

@@ -44,6 +44,8 @@ struct RunReport {
   std::vector<long> start_accept;  // cycle each stimulus frame's first beat was taken, -1 never
   std::vector<long> start_offer;   // cycle it was first offered
   std::vector<int> frame_d;        // D of the set each stimulus frame was built for, -1 unknown
+  long stall_start = -1;      // first cycle of the chosen link stall
+  long underflow_cycle = -1;  // first cycle of a watched UNDERFLOW
   uint64_t timeline_hash = 0;
   long timeline_beats = 0;
   std::vector<PsnrFigure> psnr;
