@@ -92,6 +92,15 @@ The ``periodic`` frame repeats a hashed pattern at horizontal periods of 5, 9,
 13 and 17 pixels, one per 256-pixel band, so that BP wins over MAP.
 ``timeline_sweep`` keeps the same measurement with the tools off.
 
+Each point of ``latency_sweep_qp`` must also reach the QP level it is named
+for (``check qp_level``). A group that is not flat and not on a slice's first
+line takes its QP from the table, and the guard can only raise it. In the
+model's trace none of these groups may sit below the level and at least one
+must sit exactly at it, and the block's ``QP_HIST`` must hold the model's count
+at the level and below it. On the mixed frame the guard lifts most groups of
+the two lower tables: 188 of 3,825 stay at QP 0 and 503 at QP 9, while all
+3,825 stay at QPmax.
+
 Start hold after a framing error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -104,6 +113,46 @@ second run it is followed by a frame of smaller ``D``, whose start of frame
 must be taken exactly ``D_prev - D`` cycles after that cycle.
 Both runs share the configuration and input timing up to the broken frame's
 end, so the padding ends in the same cycle.
+
+Link stall at the smallest lag budget
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A core codes at most one group every 3 cycles and a group adds at most
+``ceil(B / G)`` bits to its rate buffer, so the budget allows a link stall of
+``3 x lag / ceil(B / G)`` cycles, rounded down. ``stall_margin`` runs the set
+with the smallest budget (7,096 bits, one column of width 1,024, 4:4:4 at
+12 bpc, ``bpp16 = 188``, BP on), which allows 591 cycles. A stall after a given
+packet runs exactly like any longer one until it ends, so one stall of 4,000
+cycles shows the first cycle of ``UNDERFLOW``, and shorter stalls step down
+from there to the longest one that leaves it clear. The allowed stall must
+pass every check with ``UNDERFLOW`` clear. After packets 3, 9 and 14 the
+longest stall without ``UNDERFLOW`` was 645 cycles, a margin of 54 cycles.
+
+Frame changes
+~~~~~~~~~~~~~
+
+A run with ``expect join=N`` prints, for every core, the write-back of a
+frame's last group and of the next frame's first group, and fails unless some
+core writes them at most ``N`` cycles apart. ``line_store_spill`` sends a 4:2:2
+or 4:2:0 frame whose chroma lines are ``12n + 6`` samples long (L = 36, 60 and
+252), then at once a 4:4:4 frame of equal ``D``. Its log shows no idle cycle
+between the frames at the input and, on every core, the first 4:4:4 group
+written 3 cycles after the last subsampled group, one cycle after that
+group's spill word.
+
+``rbuf_smaller_drb`` follows the set with the largest ``Drb`` (693) at once
+with sets of smaller ``Drb``: a 1,012- or 852-pixel slice with a line gap
+near 290 cycles in the set and at the input, two columns of 424 with a gap,
+no gap, and slices of 16 and 100 pixels. Every group must meet its ``D``.
+``rbuf_drb_timeline`` runs the gap pair over three content pairs and must show
+one output timeline. The ports do not show whether the rate buffer's next
+slice target rose by more than one term in a cycle, so these tests are a
+stimulus for that case and do not prove it was reached. The case in which
+every term of the next slice is already due at the hand-over cannot be
+reached through the ports by our count. We took 200,000 random pairs of valid
+sets, groups every 3 cycles and the new frame at its earliest start after the
+hold, and the old slice's drain always ended at least 130 cycles before the
+new slice's last term fell due.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -132,7 +181,27 @@ register write mid-frame                       ``commit_mid_frame``: each frame
                                                matches the model under its own
                                                set, header included
 link backpressure at the end of a line         ``backpressure_line_end``
+spilled chroma word at a frame change          ``line_store_spill``: input
+                                               cycles of both frames, and the
+                                               write-back of the last and
+                                               first group on every core
+link stall at the smallest lag budget          ``stall_margin``: allowed
+                                               stall, longest stall without
+                                               ``UNDERFLOW`` and the margin
+reset alone, in mid-traffic, and an access in  ``reset_phases`` (idle, input,
+the first cycle after it ends                  output held by the link,
+                                               derivation, APB access phase),
+                                               ``reset_first_cycle``,
+                                               ``reset_mid_traffic``: the
+                                               reset cycles and the cycles of
+                                               the first access and start of
+                                               frame
 =============================================  =================================
+
+The block has one reset, ``rst_n``, so "each reset" is that pin in each
+phase. A start of frame offered in the first cycle after the release is taken
+and dropped, because reset leaves no valid set. A commit written in that cycle
+derives the reset values and ends ``Tderive`` cycles later.
 
 Unit testbenches
 ----------------

@@ -343,8 +343,8 @@ int main(int argc, char** argv) {
     std::printf("MEASURE %s groups on time %ld of %ld, least slack %ld cycles, longest group latency %ld cycles, D%s\n",
                 name.c_str(), latency_groups - late, latency_groups, min_slack, max_latency, ds.str().c_str());
   if (want_timeline || check_timeline) {
-    std::printf("MEASURE %s timeline over %zu runs: %zu distinct output timelines, %zu distinct D (target 1 and 1)\n",
-                name.c_str(), reports.size(), timelines.size(), dvalues.size());
+    std::printf("MEASURE %s timeline over %zu runs: %zu distinct output timelines, %zu distinct D sequences (target 1 and 1)\n",
+                name.c_str(), reports.size(), timelines.size(), dsequences.size());
     for (const udc_tb::RunSpec& run : spec.runs) {
       if (run.configs.empty()) continue;
       const int dmax = 2 * run.configs[0].slice_width + 128;
