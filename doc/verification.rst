@@ -191,6 +191,7 @@ link stall at the smallest lag budget          ``stall_margin``: allowed
 reset alone, in mid-traffic, and an access in  ``reset_phases`` (idle, input,
 the first cycle after it ends                  output held by the link,
                                                derivation, APB access phase),
+                                               ``reset_pulse``,
                                                ``reset_first_cycle``,
                                                ``reset_mid_traffic``: the
                                                reset cycles and the cycles of
@@ -200,8 +201,13 @@ the first cycle after it ends                  output held by the link,
 
 The block has one reset, ``rst_n``, so "each reset" is that pin in each
 phase. A start of frame offered in the first cycle after the release is taken
-and dropped, because reset leaves no valid set. A commit written in that cycle
-derives the reset values and ends ``Tderive`` cycles later.
+and dropped, because reset leaves no valid set, and no core may code a group
+for it. A commit written in that cycle derives the reset values and ends
+``Tderive`` cycles later. ``reset_pulse`` holds ``rst_n`` low for a single
+cycle during input, because the interface sets no shortest reset. It is a
+known failure: after a reset of one or two cycles the predictor's checker
+still expects the coded groups of the groups the reset dropped
+(``exit_latency_a``), while three cycles or more pass.
 
 Unit testbenches
 ----------------

@@ -1144,7 +1144,7 @@ std::vector<RunReport> stall_margin(const CaseSpec& spec, const Settings& settin
 
   long least_margin = LONG_MAX;
   for (int packet : packets) {
-    // the probe: the first UNDERFLOW of a stall longer than any budget
+    // probe past any budget
     const RunReport probe = stalled_run(packet, kProbeStall, true);
     if (probe.stall_start < 0) {
       out.back().fail("the link stall never started");
@@ -1156,7 +1156,7 @@ std::vector<RunReport> stall_margin(const CaseSpec& spec, const Settings& settin
     }
     long survived = probe.underflow_cycle - probe.stall_start;
 
-    // the longest stall without UNDERFLOW, stepping down from the probe's figure
+    // longest stall without UNDERFLOW
     bool confirmed = false;
     for (int step = 0; step < kConfirmSteps && survived > 0; ++step) {
       const RunReport check = stalled_run(packet, survived, true);
@@ -1169,7 +1169,7 @@ std::vector<RunReport> stall_margin(const CaseSpec& spec, const Settings& settin
     if (!confirmed) out.back().fail("UNDERFLOW still rises " + std::to_string(kConfirmSteps) +
                                     " cycles below the probe's stall");
 
-    // the stall the budget allows must pass every check with UNDERFLOW clear
+    // stall the budget allows
     const RunReport budget = stalled_run(packet, allowed, false);
     const long margin = survived - allowed;
     least_margin = std::min(least_margin, margin);
@@ -1190,10 +1190,12 @@ std::vector<RunReport> stall_margin(const CaseSpec& spec, const Settings& settin
 // frame in the first cycle after the release. The frame offered then is
 // dropped because reset leaves no valid set, and a frame under a new set must
 // come out exactly as the model codes it.
-enum class ResetPhase { Idle, Input, Output, Derivation, Access };
+enum class ResetPhase { Idle, Input, Pulse, Output, Derivation, Access };
 
-std::vector<RunReport> reset_phases(const Settings& settings, Corpus& corpus, unsigned seed) {
+std::vector<RunReport> reset_phases(const CaseSpec& spec, const Settings& settings, Corpus& corpus, unsigned seed) {
   std::vector<RunReport> out;
+  const auto pulse_arg = spec.args.find("pulse");
+  const int pulse = pulse_arg == spec.args.end() ? 0 : std::stoi(pulse_arg->second);
   udc::Config cfg = small_config(96, 4, 10, 128);
   cfg.pic_height = 16;
   const udc::Picture pic = make_picture(corpus.image("testsrc2"), cfg.pic_width, cfg.pic_height, cfg.bpc);
@@ -1204,19 +1206,22 @@ std::vector<RunReport> reset_phases(const Settings& settings, Corpus& corpus, un
     const char* label;
   } phases[] = {{ResetPhase::Idle, "reset alone, block idle after a frame"},
                 {ResetPhase::Input, "reset during a frame's input"},
+                {ResetPhase::Pulse, "short reset during a frame's input"},
                 {ResetPhase::Output, "reset with output held by a stalled link"},
                 {ResetPhase::Derivation, "reset during a derivation"},
                 {ResetPhase::Access, "reset in the access phase of a write"}};
   unsigned variant = 0;
   for (const auto& ph : phases) {
+    if ((pulse > 0) != (ph.phase == ResetPhase::Pulse)) continue;
     RunReport rep;
     rep.label = ph.label;
+    if (pulse > 0) rep.label += " (" + std::to_string(pulse) + (pulse == 1 ? " cycle)" : " cycles)");
     Env env(settings.plusargs, seed + variant++);
     int seen = 0;
     env.reset(kResetCycles);
     env.tick(2);
 
-    // TRAFFIC BEFORE THE RESET
+    // traffic before the reset
     std::ostringstream before;
     switch (ph.phase) {
       case ResetPhase::Idle:
@@ -1225,7 +1230,8 @@ std::vector<RunReport> reset_phases(const Settings& settings, Corpus& corpus, un
         if (drain(env, frame_bytes(cfg), rep)) finish_frames(env, {expect(cfg, pic, 0, "testsrc2")}, settings, rep);
         before << "frame of " << env.out_bytes() << " bytes sent and checked";
         break;
-      case ResetPhase::Input: {
+      case ResetPhase::Input:
+      case ResetPhase::Pulse: {
         program_config(env, cfg, settings.impl, rep);
         push_frame(env, cfg, pic, 0, false);
         const size_t line5 = 5 * beats_per_frame / static_cast<size_t>(cfg.pic_height);
@@ -1267,17 +1273,22 @@ std::vector<RunReport> reset_phases(const Settings& settings, Corpus& corpus, un
         break;
     }
 
-    // THE RESET
+    // reset
     env.assert_reset();
     const long reset_at = env.cycle();
     env.drop_pending();
     env.clear_outputs();
     env.set_sink(SinkPattern{});
-    env.tick(kResetCycles);
-    env.apb_abort();
-    env.tick(1);
+    if (ph.phase == ResetPhase::Pulse) {
+      env.apb_abort();
+      env.tick(pulse);
+    } else {
+      env.tick(kResetCycles);
+      env.apb_abort();
+      env.tick(1);
+    }
 
-    // FIRST CYCLE AFTER THE RELEASE
+    // first cycle after the release
     const size_t first_beat = env.queue().size();
     push_frame(env, cfg, pic, 1, false);
     env.release_reset();
@@ -1291,6 +1302,7 @@ std::vector<RunReport> reset_phases(const Settings& settings, Corpus& corpus, un
         first_what = "read of STATUS";
         break;
       case ResetPhase::Input:
+      case ResetPhase::Pulse:
         first = env.apb_write(kRegIrqEnable, 0x3f);
         first_what = "write of IRQ_ENABLE";
         break;
@@ -1312,7 +1324,7 @@ std::vector<RunReport> reset_phases(const Settings& settings, Corpus& corpus, un
     if (first.data != expect_data)
       rep.fail(std::string("the ") + first_what + " in the first cycle returns " + hex(first.data) + ", expected " +
                hex(expect_data));
-    if (ph.phase == ResetPhase::Input && env.apb_read(kRegIrqEnable).data != 0x3fu)
+    if ((ph.phase == ResetPhase::Input || ph.phase == ResetPhase::Pulse) && env.apb_read(kRegIrqEnable).data != 0x3fu)
       rep.fail("IRQ_ENABLE written in the first cycle does not hold its value");
 
     // a derivation committed in the first cycle runs on the reset values
@@ -1342,7 +1354,7 @@ std::vector<RunReport> reset_phases(const Settings& settings, Corpus& corpus, un
     const uint32_t count = env.apb_read(kRegFrameCount).data;
     if (count != 0) rep.fail("FRAME_COUNT after the reset is " + std::to_string(count));
 
-    // the frame offered in the first cycle is taken and dropped
+    // first-cycle frame dropped
     if (!drain(env, 0, rep)) {
       out.push_back(rep);
       continue;
@@ -1350,12 +1362,20 @@ std::vector<RunReport> reset_phases(const Settings& settings, Corpus& corpus, un
     const long first_taken = env.input_fire_cycle_of(first_beat);
     if (first_taken < 0) rep.fail("the start of frame offered in the first cycle is never taken");
     if (!env.beats().empty()) rep.fail(std::to_string(env.beats().size()) + " output beats for a frame without a valid set");
+    for (int c = 0; c < kCores; ++c) {
+      const auto& rec = env.rec()[static_cast<size_t>(c)];
+      const auto& coded = env.coded()[static_cast<size_t>(c)];
+      if (!rec.empty() || !coded.empty())
+        rep.fail("core " + std::to_string(c) + " coded " + std::to_string(coded.size()) + " and wrote back " +
+                 std::to_string(rec.size()) + " groups after the reset with no valid set, the first at cycle " +
+                 std::to_string(!coded.empty() ? coded.front().cycle : rec.front().cycle));
+    }
     rep.note("before the reset: " + before.str() + "; rst_n low from cycle " + std::to_string(reset_at) +
              ", released for cycle " + std::to_string(release) + "; the " + first_what + " completed at cycle " +
              std::to_string(first.access_cycle) + " (" + std::to_string(first.wait) +
              " wait), the start of frame offered then was taken at cycle " + std::to_string(first_taken));
 
-    // a normal frame under a new set
+    // frame under a new set
     program_config(env, cfg, settings.impl, rep);
     push_frame(env, cfg, pic_after, 2, false);
     if (drain(env, frame_bytes(cfg), rep)) {
@@ -1379,7 +1399,7 @@ std::vector<RunReport> run_procedure(const CaseSpec& spec, const Settings& setti
   else if (spec.procedure == "reg_races") reports = reg_races(settings, corpus, spec.seed);
   else if (spec.procedure == "cfg_derive_sweep") reports = cfg_derive_sweep(spec, settings, corpus, spec.seed);
   else if (spec.procedure == "stall_margin") reports = stall_margin(spec, settings, corpus, spec.seed);
-  else if (spec.procedure == "reset_phases") reports = reset_phases(settings, corpus, spec.seed);
+  else if (spec.procedure == "reset_phases") reports = reset_phases(spec, settings, corpus, spec.seed);
   else {
     RunReport r;
     r.fail("unknown procedure " + spec.procedure);
