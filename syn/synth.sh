@@ -84,18 +84,31 @@ fi
 setup=$(awk '/^SETUP/ {s = 1} s && /^worst slack/ {print $NF; exit}' "$out/sta.log")
 tns=$(awk '/^SETUP/ {s = 1} s && /^tns/ {print $NF; exit}' "$out/sta.log")
 hold=$(awk '/^HOLD/ {s = 1} s && /^worst slack/ {print $NF; exit}' "$out/sta.log")
-cells=$(awk '/cells$/ && !c {print $1; c = 1}' "$out/stat.txt")
-area=$(awk '/Chip area/ {print $NF; exit}' "$out/stat.txt")
+# With the slice core kept, the design hierarchy section counts every instance.
+cells=$(awk '/^=== design hierarchy ===/ {h = 1}
+  /cells$/ && (h || !c) {n = $1; c = 1; if (h) exit}
+  END {print n}' "$out/stat.txt")
+area=$(awk '/Chip area/ {a = $NF} END {print a}' "$out/stat.txt")
+core_cells=$(awk '/^=== udc_slice_core ===/ {s = 1} s && /cells$/ {print $1; exit}' "$out/stat.txt")
+core_count=$(awk '/^=== design hierarchy ===/ {exit} /^=== / {s = 0} /^=== udc_top ===/ {s = 1}
+  s && $NF == "udc_slice_core" {print $1; exit}' "$out/stat.txt")
 if [[ -n ${SYN_UNITS:-} ]]; then
   cells=$(awk -v top="$top" '$1 == top {print $2}' "$out/units.txt")
   area=$(awk -v top="$top" '$1 == top {print $4}' "$out/units.txt")
 fi
-if [[ -z $setup || -z $hold || -z $cells ]]; then
+if [[ -n $core_cells && -z $core_count ]]; then
+  echo "SYNTH FAIL: udc_slice_core is kept but its instances are not counted, see $out/stat.txt" >&2
+  exit 1
+fi
+if [[ -z $setup || -z $hold || ! $cells =~ ^[0-9]+$ ]]; then
   echo "SYNTH FAIL: no timing or cell count found, see $out/sta.log and $out/stat.txt" >&2
   exit 1
 fi
 
 echo "synth: $top cells $cells area ${area:-?} um^2"
+if [[ -n $core_cells && -z ${SYN_UNITS:-} ]]; then
+  echo "synth: udc_slice_core mapped once with $core_cells cells, ${core_count:-?} instances counted above"
+fi
 if [[ -n ${SYN_UNITS:-} ]]; then
   echo "synth: cells and flops per module, with its submodules (hierarchy kept)"
   sort -k2 -nr "$out/units.txt" | awk '{printf "synth:   %-44s %7d %6d\n", $1, $2, $3}'
@@ -106,8 +119,19 @@ if [[ -n ${SYN_UNITS:-} ]]; then
   echo "SYNTH UNITS: cells counted; the timing above is of the unflattened netlist and is not judged"
   exit 0
 fi
+# The target keeps 15% of the period for wires, which this run does not see.
+target=$((SYN_PERIOD * 15 / 100))
+if awk -v s="$setup" -v t="$target" 'BEGIN {exit !(s < t)}'; then
+  echo "synth: $top setup slack is under the $target ps target for synthesis"
+else
+  echo "synth: $top setup slack meets the $target ps target for synthesis"
+fi
 if awk -v s="$setup" 'BEGIN {exit !(s < 0)}'; then
   echo "SYNTH FAIL: $top misses 1876 ps by ${setup#-} ps"
+  exit 1
+fi
+if awk -v s="$hold" 'BEGIN {exit !(s < 0)}'; then
+  echo "SYNTH FAIL: $top violates hold by ${hold#-} ps"
   exit 1
 fi
 echo "SYNTH PASS: $top meets 1876 ps"

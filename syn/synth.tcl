@@ -25,17 +25,63 @@ foreach lib [concat $std_libs $macro_libs] {
 # READ
 # Cells and macros come in as black boxes, so their pins have directions.
 read_liberty -overwrite -setattr liberty_cell -lib {*}$std_libs {*}$macro_libs
-read_slang -D SYNTHESIS -D UDC_ASAP7_MACROS --keep-hierarchy --compat=vcs --ignore-assertions \
-  {*}$slang_extra -f $filelist --top $top
+set slang_args [list -D SYNTHESIS -D UDC_ASAP7_MACROS --keep-hierarchy --compat=vcs \
+  --ignore-assertions {*}$slang_extra -f $filelist]
+
+# SYN_UNITS keeps the hierarchy so that every unit's cells can be counted. Each module is then
+# mapped on its own, so its timing is not the flat run's.
+set keep_units [expr {[info exists ::env(SYN_UNITS)] && $::env(SYN_UNITS) ne ""}]
+
+# The slice core is read once, flattened inside and mapped once for all its instances, while
+# the rest is flattened into the top. No optimization crosses the core's boundary, so constants
+# and unused outputs at its ports stay in the netlist.
+set core udc_slice_core
+set shared_core 0
+if {!$keep_units && $top ne $core} {
+  read_slang {*}$slang_args --top $top --blackboxed-module $core
+  set instances [tee -q -s result.string dump t:$core]
+  if {[regexp {cell } $instances]} {
+    # Every instance must carry the same parameters, which the core is then read with.
+    set core_params {}
+    set blocks [lrange [split [regsub -all {\n\s*cell } "\n$instances" "\x01"] "\x01"] 1 end]
+    foreach block $blocks {
+      set params [regexp -all -inline {parameter \\\S+ \S+} $block]
+      if {$block eq [lindex $blocks 0]} {
+        set core_params $params
+      } elseif {$params ne $core_params} {
+        puts "SYNTH FAIL: instances of $core differ in parameters ($core_params, $params)"
+        exit 1
+      }
+    }
+    set core_args {}
+    foreach param $core_params {
+      lassign $param keyword name value
+      if {![string is integer -strict $value]} {
+        puts "SYNTH FAIL: $core parameter $name has a value that cannot be passed on: $value"
+        exit 1
+      }
+      lappend core_args -G [string trimleft $name \\]=$value
+    }
+    delete =$core
+    # Parameters given for the top are not the core's.
+    regsub -all {\s-G\s+\S+} " $slang_extra" {} core_extra
+    read_slang -D SYNTHESIS -D UDC_ASAP7_MACROS --keep-hierarchy --compat=vcs --ignore-assertions \
+      {*}$core_extra {*}$core_args -f $filelist --top $core
+    foreach param $core_params {
+      setparam -unset [string trimleft [lindex $param 1] \\] t:$core
+    }
+    setattr -mod -set keep_hierarchy 1 $core
+    set shared_core 1
+  }
+} else {
+  read_slang {*}$slang_args --top $top
+}
 hierarchy -check -top $top
 
 # GENERIC SYNTHESIS
 # Carry chains map to Kogge-Stone adders, as in the layout flow.
 set synth_args [list -noabc -extra-map $flow_home/platforms/common/lcu_kogge_stone.v]
 
-# SYN_UNITS keeps the hierarchy so that every unit's cells can be counted. Each module is then
-# mapped on its own, so its timing is not the flat run's.
-set keep_units [expr {[info exists ::env(SYN_UNITS)] && $::env(SYN_UNITS) ne ""}]
 set flatten_args [expr {$keep_units ? {} : {-flatten}}]
 synth -top $top {*}$flatten_args -run :fine {*}$synth_args
 
@@ -84,7 +130,7 @@ if {![regexp {Found and reported 0 problems} $report]} {
   puts "SYNTH FAIL: the mapped netlist has problems, see $out/check.txt"
   exit 1
 }
-tee -o $out/stat.txt stat {*}$lib_args
+tee -o $out/stat.txt stat -top $top {*}$lib_args
 write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
 
 # CELLS PER UNIT
