@@ -76,12 +76,18 @@ coverage:
 synth:
 	FLOW_HOME=$(FLOW_HOME) syn/synth.sh $(TOP) $(DEFINES) $(addprefix -G,$(PARAMS))
 
+PNR_SUMMARY = $(BUILD)/pnr/$(TOP)/reports/asap7/$(TOP)/base/udc_pnr.txt
+
 # The layout flow reads its own make variables, so ours are not passed on.
 pnr:
 	@mkdir -p $(BUILD)/pnr/$(TOP)
+	@rm -f $(PNR_SUMMARY)
 	cd $(BUILD)/pnr/$(TOP) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  FLOW_HOME=$(FLOW_HOME) UDC_TOP=$(TOP) UDC_PARAMS="$(PARAMS)"
+	@test -f $(PNR_SUMMARY) || { echo "PNR FAIL: $(TOP) has no summary at $(PNR_SUMMARY)"; exit 1; }
+	@sed 's/^/pnr: $(TOP) /' $(PNR_SUMMARY)
+	@grep -q '^PNR PASS' $(PNR_SUMMARY)
 
 format:
 	verible-verilog-format --inplace $(SV_FILES)

@@ -12,6 +12,7 @@ export VERILOG_INCLUDE_DIRS = $(UDC_ROOT)/rtl
 export VERILOG_DEFINES = -D UDC_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(subst =, ,$(UDC_PARAMS))
 export SDC_FILE = $(UDC_ROOT)/syn/udc.sdc
+export POST_FINAL_REPORT_TCL = $(UDC_ROOT)/syn/pnr_check.tcl
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang

@@ -25,8 +25,8 @@ foreach lib [concat $std_libs $macro_libs] {
 # READ
 # Cells and macros come in as black boxes, so their pins have directions.
 read_liberty -overwrite -setattr liberty_cell -lib {*}$std_libs {*}$macro_libs
-set slang_args [list -D SYNTHESIS -D UDC_ASAP7_MACROS --keep-hierarchy --compat=vcs \
-  --ignore-assertions {*}$slang_extra -f $filelist]
+set slang_base [list -D SYNTHESIS -D UDC_ASAP7_MACROS --keep-hierarchy --compat=vcs \
+  --ignore-assertions -f $filelist]
 
 # SYN_UNITS keeps the hierarchy so that every unit's cells can be counted. Each module is then
 # mapped on its own, so its timing is not the flat run's.
@@ -36,9 +36,8 @@ set keep_units [expr {[info exists ::env(SYN_UNITS)] && $::env(SYN_UNITS) ne ""}
 # the rest is flattened into the top. No optimization crosses the core's boundary, so constants
 # and unused outputs at its ports stay in the netlist.
 set core udc_slice_core
-set shared_core 0
 if {!$keep_units && $top ne $core} {
-  read_slang {*}$slang_args --top $top --blackboxed-module $core
+  read_slang {*}$slang_base {*}$slang_extra --top $top --blackboxed-module $core
   set instances [tee -q -s result.string dump t:$core]
   if {[regexp {cell } $instances]} {
     # Every instance must carry the same parameters, which the core is then read with.
@@ -65,16 +64,14 @@ if {!$keep_units && $top ne $core} {
     delete =$core
     # Parameters given for the top are not the core's.
     regsub -all {\s-G\s+\S+} " $slang_extra" {} core_extra
-    read_slang -D SYNTHESIS -D UDC_ASAP7_MACROS --keep-hierarchy --compat=vcs --ignore-assertions \
-      {*}$core_extra {*}$core_args -f $filelist --top $core
+    read_slang {*}$slang_base {*}$core_extra {*}$core_args --top $core
     foreach param $core_params {
       setparam -unset [string trimleft [lindex $param 1] \\] t:$core
     }
     setattr -mod -set keep_hierarchy 1 $core
-    set shared_core 1
   }
 } else {
-  read_slang {*}$slang_args --top $top
+  read_slang {*}$slang_base {*}$slang_extra --top $top
 }
 hierarchy -check -top $top
 
