@@ -120,7 +120,7 @@ if [[ -n ${SYN_UNITS:-} ]]; then
   exit 0
 fi
 # The target keeps 15% of the period for wires, which this run does not see.
-target=$((SYN_PERIOD * 15 / 100))
+target=$(((SYN_PERIOD * 15 + 99) / 100))
 if awk -v s="$setup" -v t="$target" 'BEGIN {exit !(s < t)}'; then
   echo "synth: $top setup slack is under the $target ps target for synthesis"
 else
