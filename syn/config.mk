@@ -36,6 +36,8 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # FLOORPLAN
-export CORE_UTILIZATION ?= 40
+# The packetizer has about 1,800 port bits for 5,000 cells, and at 40% its die edge is too
+# short for the pins at the placer's two-track spacing.
+export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
