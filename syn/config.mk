@@ -12,6 +12,7 @@ export VERILOG_INCLUDE_DIRS = $(UDC_ROOT)/rtl
 export VERILOG_DEFINES = -D UDC_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(subst =, ,$(UDC_PARAMS))
 export SDC_FILE = $(UDC_ROOT)/syn/udc.sdc
+export POST_FINAL_REPORT_TCL = $(UDC_ROOT)/syn/pnr_check.tcl
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
@@ -35,6 +36,8 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # FLOORPLAN
-export CORE_UTILIZATION ?= 40
+# The packetizer has about 1,800 port bits for 5,000 cells, and at 40% its die edge is too
+# short for the pins at the placer's two-track spacing.
+export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
