@@ -291,14 +291,15 @@ A group counts against the decision of cycle ``t`` when it is issued by
 falls in a window of 17 cycles. Under the front end's cadence a group holds the
 next one back for as many cycles as it has real pixels, and a line has at least
 16 pixels, so two short line-end groups are at least five full groups apart. A
-window of 17 cycles then holds at most 7 issues, one short group and five full
-ones spanning 16 cycles. We add one group for the first request step of a slice
-that starts in the window and one spare, which gives 9.
+window of 17 cycles then holds at most 7 issues, whose six gaps (one short
+group and five full ones) span 16 cycles. We add one group for the first
+request step of a slice that starts in the window and one spare, which gives 9.
 
 The checker counts loop exits in every window of 17 cycles and asserts at most
 7 (``flight_bound_a``). The loop exit follows the issue by a fixed 7 cycles, so
 the count equals the issues of a window 7 cycles earlier. The ec and smux
-latencies in the table are those of their units and are not checked there.
+latencies in the table are those of their units, and this assertion does not
+check them.
 
 Packetizer
 ~~~~~~~~~~
