@@ -5,15 +5,16 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 cd "$root"
 build=${BUILD:-build}
 out=$build/formal
-limit=${FORMAL_TIMEOUT:-1200}
+limit=${FORMAL_TIMEOUT:-2400}
+parallel=${FORMAL_JOBS:-2}
 export TMPDIR=/tmp
 
-# Each proof is a harness, its script and a task of that script.
+# Each proof is a harness, its script and a task of that script, longest first.
 proofs=(
-  "udc_rc free"
   "udc_rc eager"
-  "udc_smux free"
   "udc_smux eager"
+  "udc_rc free"
+  "udc_smux free"
 )
 
 properties() {
@@ -45,12 +46,12 @@ if [[ ${#missing[@]} -gt 0 ]]; then
 fi
 
 # PROOFS
-mkdir -p "$out"
-failed=0
-for proof in "${proofs[@]}"; do
-  read -r name task <<<"$proof"
-  work=$out/${name}_$task
-  log=$out/${name}_$task.log
+# Each proof writes its lines to a file of its own, so proofs can run side by side.
+run_proof() {
+  local name=$1 task=$2
+  local work=$out/${name}_$task
+  local log=$out/${name}_$task.log
+  local engine mode depth start status seconds verdict line property
   engine=$(awk '/^\[engines\]/ { getline; print; exit }' "dv/formal/$name.sby")
   mode=$(option "$name" "$task" mode)
   depth=$(option "$name" "$task" depth)
@@ -73,15 +74,38 @@ for proof in "${proofs[@]}"; do
     if [[ $verdict == PASS ]]; then
       line=PASS
     elif [[ $verdict == FAIL ]] && grep -q "failed assertion .*\b$property\b" "$log"; then
-      line="FAIL (counterexample in $work/engine_0)"
+      line="FAIL counterexample in $work/engine_0"
     else
-      line="FAIL ($verdict)"
+      line="FAIL $verdict, see $log"
     fi
     printf '%s %s.%s: %s, %s, depth %s, %s s\n' "${line%% *}" "$name" "$property" "$task" \
       "$mode $engine" "$depth" "$seconds"
     [[ $line == PASS ]] || echo "  ${line#* }"
+  done >"$out/${name}_$task.result"
+}
+
+mkdir -p "$out"
+for proof in "${proofs[@]}"; do
+  read -r name task <<<"$proof"
+  rm -f "$out/${name}_$task.result"
+  while [[ $(jobs -rp | wc -l) -ge $parallel ]]; do
+    wait -n
   done
-  [[ $verdict == PASS ]] || failed=1
+  run_proof "$name" "$task" &
+done
+wait
+
+failed=0
+for proof in "${proofs[@]}"; do
+  read -r name task <<<"$proof"
+  result=$out/${name}_$task.result
+  if [[ -s $result ]]; then
+    cat "$result"
+    grep -q '^FAIL' "$result" && failed=1
+  else
+    echo "FAIL $name ($task): no result"
+    failed=1
+  fi
 done
 
 if [[ $failed -ne 0 ]]; then

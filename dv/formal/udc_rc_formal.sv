@@ -111,7 +111,8 @@ module udc_rc_formal
   logic                                overflow;
 
   assign open_groups = req_count_q - size_count_q;
-  assign req_valid = (req_go || Eager) && settled && !req_first_q && (open_groups <= CountW'(MaxOpen));
+  assign req_valid = (req_go || Eager) && settled && !req_first_q &&
+      (open_groups <= CountW'(MaxOpen));
   assign req_tag = group_tag(req_position_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,7 +224,8 @@ module udc_rc_formal
 
   // PROPERTIES
   fill_below_rate_p :
-  assert property (@(posedge clk) !rst_n || !stuff_valid || fill_now <= rate_sum + BitsW'(CreditBits));
+  assert property (@(posedge clk)
+      !rst_n || !stuff_valid || fill_now <= rate_sum + BitsW'(CreditBits));
 
   fill_below_room_p :
   assert property (@(posedge clk) !rst_n || !stuff_valid || fill_now <= room);

@@ -6,10 +6,10 @@ module udc_smux_formal
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
-    input logic [NumSubstreams-1:0][SsLenW-1:0] len_pick,      // lengths of the next group
-    input logic                                 last_pick,     // the next group ends its slice
-    input logic [NumSubstreams-1:0][       2:0] push_pick,     // words offered this cycle
-    input logic                                 len_go,        // lengths once the words allow
+    input logic [NumSubstreams-1:0][SsLenW-1:0] len_pick,     // lengths of the next group
+    input logic                                 last_pick,    // the next group ends its slice
+    input logic [NumSubstreams-1:0][       2:0] push_pick,    // words offered this cycle
+    input logic                                 len_go,       // lengths once the words allow
     input logic [              1:0]             mark_sub,     // the one word that is marked
     input logic                                 mark_parity,
     input logic [             12:0]             mark_seq
@@ -87,8 +87,9 @@ module udc_smux_formal
   // One group is open at a time, from the cycle its lengths are chosen. Its completed words go
   // out up to four a cycle, and its lengths follow with or after the last of them. The next
   // group can open in the cycle of those lengths, so groups can come every cycle, faster than
-  // the coder's cadence. That only adds traces and shortens the depth a slice needs. A slice's padded words go with its last group
-  // or in the one tail cycle after its lengths, and the next slice opens after that.
+  // the coder's cadence. That only adds traces and shortens the depth a slice needs. A slice's
+  // padded words go with its last group or in the one tail cycle after its lengths, and the
+  // next slice opens after that.
   logic                                                      open_q;
   logic                                                      open_last_q;
   logic      [NumSubstreams-1:0][  SsLenW-1:0]               open_len_q;
@@ -136,8 +137,8 @@ module udc_smux_formal
 
   assign len_valid = (len_go || Eager) && open_q && (words_done == '1);
 
-  // At most two slices are between the coder and the output, as with slices of a whole line
-  // count.
+  // At most two slices are between the coder and the output, which slices of 48 groups or
+  // more always keep.
   assign open_now = started_q && !tail_q && (!open_q || (len_valid && !open_last_q)) &&
       !(slice_start_q && (in_slices_q - out_slices_q) > SliceCountW'(1));
 

@@ -208,7 +208,7 @@ module udc_smux_chk
   else $error("slice ended before a substream's last word was taken");
 
   // REQUEST ORDER
-  // A reference of the specification's request rule runs on the group lengths: a queue of
+  // A reference of the specification's request rule runs on the group lengths and queues its
   // steps, each the words taken of substreams 0, 1 and 2 in that order. Every planned lane must
   // name the substream the reference gives for that word, and the plan must end the slice on
   // exactly the reference's last word.
