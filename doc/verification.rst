@@ -171,11 +171,154 @@ table, three rows were drawn to replace them, and four rows each were drawn
 for the colour history and block prediction with ``--unit``. Rows of the rate
 controller follow their lines into ``udc_rc_pkg.sv`` after its split.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on two harnesses in ``dv/formal``, one around
+the rate controller and one around the substream multiplexer. Each harness
+drives its unit on one fixed set that passes validation and checks the unit's
+ports against values it computes from the specification. Both use one set,
+a single column of 16 x 8 pixels in 4:4:4 RGB at 8 bpc and 8 bpp with ICH and
+BP off and the register reset values elsewhere. Its derived values come from
+the model's derivation (``G = 6``, ``B = 128``, ``rq = 21``, ``rr = 2``,
+``Ns = 48``, ``SB = 1,024``, ``QPmax = 14``, ``maxSe = 35``, ``X = 150``,
+``M = 13``, ``J = 2``, ``K = 8``).
+
+Yosys reads the harnesses through ``read_slang``, which takes only a clocked
+assertion of one expression. Every property therefore has two forms. The
+one-expression form lives in the harness, and the concurrent form is in the
+unit's bound checker, where Verilator runs it in every simulation.
+
+Rate controller
+~~~~~~~~~~~~~~~
+
+The harness walks the groups of the slice in order, one slice to a frame, and
+gives every request and every size the timing the request contract allows:
+
+* no request until ``CfgSettleCycles`` after reset, none in the cycle after a
+  slice's first request, and the size of group ``n - 3`` before the request of
+  group ``n``;
+* sizes in group order, each in or after the cycle of its QP;
+* each size free between 15 bits (three padded units) and ``Smax(QP(n), n)``
+  at the QP the design gave the group, with the flatness flag free.
+
+It accumulates ``C(n)`` from the sizes and the design's stuffing and checks
+it against ``R(n)``, ``E(n)`` and ``R(n - K)`` taken from the set's
+constants:
+
+=======================  ======================================  ===============
+Property                 Claim                                   Checker form
+=======================  ======================================  ===============
+``fill_below_rate_p``    ``C(n) <= R(n) + J x rq``               ``cap_bound_a``
+``fill_below_room_p``    ``C(n) <= E(n)``, so ``C(Ns - 1) <=     ``cap_bound_a``,
+                         SB - X``                                ``slice_budget_a``
+``fill_above_removal_p`` ``C(n) >= R(n - K)``                    ``removal_bound_a``
+``stuff_exact_p``        ``C(n) = max(C(n - 1) + S(n),           ``stuff_exact_a``
+                         R(n - K))``
+``no_overflow_p``        ``rc_stat_overflow`` never set          ``no_overflow_a``
+``qp_range_p``           ``QP(n) <= QPmax``                      ``qp_range_a``
+=======================  ======================================  ===============
+
+Substream multiplexer
+~~~~~~~~~~~~~~~~~~~~~
+
+The harness plays the entropy coder. Each group puts 5 to ``maxSe`` bits
+into every substream, its words go out up to four a cycle once complete, and
+its lengths follow with or after its last completed word. A slice's padded
+words go with its last group or one cycle after its lengths, and the next
+slice starts after them. The slice end is free, because the unit counts no
+groups, so slices shorter than the set's 48 groups are covered too. At most
+two slices are between the coder and the output, which real slices of 48
+groups or more always keep. Groups may come every cycle, which is faster than
+the coder and only adds traces.
+
+One word is marked, chosen freely at the start by substream, slice parity and
+position. The unit moves words without looking at them, so a marked word that
+always leaves at the right place stands for every word. A reference of the
+request rule, run on the lengths, gives the substream and position of every
+output word:
+
+=====================  ================================================  ==================
+Property               Claim                                             Checker form
+=====================  ================================================  ==================
+``word_order_p``       every output word is the one the request rule     ``mux_order_a``
+                       names, or zero past its substream's last word
+``slice_last_p``       the slice-last flag is on the rule's last word    ``mux_slice_end_a``
+``all_words_out_p``    every word of every substream has left by the     ``slice_end_consumed_a``
+                       slice-last flag
+=====================  ================================================  ==================
+
+Two more properties check the harness itself, ``reference_depth_p`` (its step
+queue never fills) and ``mark_in_queue_p`` (a slice's last step is still
+queued when its last lengths arrive). The checker form compares the planned
+substream of every lane with the same reference, so in simulation it sees
+whole slices of every set the tests use.
+
+Engines and depths
+~~~~~~~~~~~~~~~~~~
+
+Every proof is bounded model checking with ``smtbmc bitwuzla`` from reset, so
+it holds for every input sequence up to its depth. Each harness runs twice,
+once with the timing free and once with every request, size, word and length
+at its first legal cycle (``Eager``), which reaches further for the same
+depth. ``dv/formal/run.sh`` prints one line per property with its engine,
+depth and runtime, and fails on a failed, undecided or timed-out proof or a
+missing tool.
+
+=============  ======  =====  =========  ===============================================
+Harness        Timing  Depth  Runtime    Reach
+=============  ======  =====  =========  ===============================================
+rate control   free    16     38 s       groups 0 to 6 of the first slice under every
+                                         timing, including the credit ``J x rq``
+rate control   eager   60     15 min     all 48 groups of the first slice (the last
+                                         size at cycle 55) and the first two groups of
+                                         the next
+multiplexer    free    12     44 s       slices of up to about three groups, from
+                                         their first word to their last, every step
+                                         made at the slice's tail
+multiplexer    eager   16     22 min     slices of up to about five groups, and
+                                         slices back to back
+=============  ======  =====  =========  ===============================================
+
+Runtimes are from one ``make formal`` on a heavily loaded shared machine,
+with two proofs running at a time (``FORMAL_JOBS``). The whole run took 22
+minutes there, over the ten minutes we aim for, and the multiplexer's eager
+run spent 10 of its 22 minutes on its last step. Each proof fails after
+``FORMAL_TIMEOUT`` seconds (2,400 by default).
+
+What the proofs do not cover
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* No proof is unbounded. We did not try k-induction, which would need
+  invariants on the rate controller's rings, and abc pdr ran 20 minutes
+  without a result. With free timing a BMC step of the rate controller takes about three
+  times as long as the one before from depth 14 on, so the free run stops
+  well short of a slice, and only the eager run reaches a slice end.
+* The multiplexer's regular steps, made ``M`` groups behind the coder, need
+  14 queued groups, which no depth we can run reaches. Those steps are checked
+  by ``mux_order_a`` in simulation only.
+* One set is proved. Other depths, formats, rates and column counts are
+  checked in simulation only.
+
+We planted faults in copies of the units, never in ``rtl/``:
+
+* Stuffing skipped when a group falls one bit short of ``R(n - K)``
+  (``stuff_diff > 1`` in place of ``> 0``). The eager run, cut to depth 40,
+  failed ``fill_above_removal_p`` and ``stuff_exact_p`` at step 37. Stuffing
+  first becomes possible near group 26 of this set, so the free run cannot
+  see it.
+* A lane's zero select also blanking a substream's last word (``>=`` in place
+  of ``>``). The free run failed ``word_order_p`` at step 8.
+* A step rounding its word count up with ``W`` in place of ``W - 1``, which
+  asks for one word too many whenever a substream's need is a whole number of
+  words. In simulation ``mux_order_a`` failed in all nine scenarios of
+  ``unit/smux``.
+
 Not run yet
 -----------
 
-* Formal proofs of the occupancy bound and the mux word order at slice width 16
-  (``make formal``) are not written.
+* An unbounded proof of the occupancy bound, and a bounded proof that reaches
+  the regular request steps of the multiplexer (see `Formal proofs`_).
 * Line and branch coverage (``make coverage``) is not collected.
 * A slice width of 16 cannot be coded in 4:2:0 at any depth or rate, because
   it fails code 8 (the line budget), so that width is checked in
