@@ -53,6 +53,25 @@ module udc_pred_chk
     end
   end
 
+  // PAST WINDOW
+  // A reset of a cycle or two drops groups that a deep $past still holds, so the latency
+  // properties start again only once the longest latency has passed after the reset.
+  localparam int unsigned SettleCycles = 16;
+  localparam int unsigned SettleW = $clog2(SettleCycles + 1);
+
+  logic [SettleW-1:0] since_reset_q;
+  logic               settled;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q != SettleW'(SettleCycles)) begin
+      since_reset_q <= since_reset_q + SettleW'(1);
+    end
+  end
+
+  assign settled = since_reset_q == SettleW'(SettleCycles);
+
   // GROUP SIZE FROM THE CODED FIELDS
   function automatic int unsigned pad_len(input int unsigned len, input int unsigned floor_len);
     return (len < floor_len) ? floor_len : len;
@@ -167,7 +186,7 @@ module udc_pred_chk
   else $error("group follows a group of two or three pixels after one cycle");
 
   group_gap_full_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled)
     ife_pred_group_valid && ife_pred_group.tag.last_pix == 2'd2 |=> ##1 !ife_pred_group_valid)
   else $error("group follows a full group after two cycles");
 
@@ -225,18 +244,18 @@ module udc_pred_chk
   else $error("QP request without a group");
 
   qp_answer_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled)
     pred_rc_qp_req_valid |-> ##RcQpLatency rc_pred_qp_valid)
   else $error("QP missing when the group needs it");
 
   qp_answer_only_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rc_pred_qp_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled) rc_pred_qp_valid |-> $past(
       pred_rc_qp_req_valid, RcQpLatency
   ))
   else $error("QP answer without a request");
 
   qp_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled)
     rc_pred_qp_valid |-> int'(rc_pred_qp) <= 2 * (int'($past(
       qp_cfg.bpc, RcQpLatency
   )) - 1))
@@ -266,12 +285,12 @@ module udc_pred_chk
 
   // LINE ABOVE
   window_timing_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled)
     ife_pred_group_valid |-> ##LbufLatency lbuf_pred_above_valid)
   else $error("line-above window missing two cycles after the group");
 
   window_only_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled)
     lbuf_pred_above_valid |-> $past(
       ife_pred_group_valid, LbufLatency
   ))
@@ -284,7 +303,7 @@ module udc_pred_chk
   else $error("history candidate outside the cycle of a loop entry");
 
   entry_latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) front_loop_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled) front_loop_valid == $past(
       ife_pred_group_valid, PredEntryLatency
   ))
   else $error("loop entry not four cycles after the group");
@@ -297,14 +316,14 @@ module udc_pred_chk
 
   // LOOP EXIT
   exit_latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled)
     pred_ec_group_valid == $past(
       ife_pred_group_valid, ExitLatency
   ))
   else $error("coded group not seven cycles after the group");
 
   exit_tag_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled)
     pred_ec_group_valid |-> pred_ec_group.tag == $past(
       ife_pred_group.tag, ExitLatency
   ))
@@ -333,7 +352,7 @@ module udc_pred_chk
   else $error("group without its luma unit");
 
   entry_present_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled)
     front_loop_valid |=> ##(EntryToExit - 1) pred_ec_group.unit_present == $past(
       front_loop_unit_present, EntryToExit
   ))
@@ -433,7 +452,7 @@ module udc_pred_chk
     pred_ec_group_valid && pred_ec_group.mode == ModeBp && pred_ec_group.bp.repeat_vector);
 
   line_change_one_cycle_c :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled)
     front_loop_valid && front_loop_tag.line_last ##1 front_loop_valid);
 
 endmodule
