@@ -271,3 +271,26 @@ specification. Each changed the specification as stated.
      - high
      - The spill word is written two cycles after the word before it.
      - ``chroma_widths``, ``random_formats_4``
+   * - B12
+     - After a set change to a smaller ``Drb``, a slice waiting behind
+       slices that were already fully due was tracked from its first term
+       only once the oldest slice ended, so the offer fell a term behind per
+       cycle until it caught up.
+     - low
+     - The spare sequencer also takes a slice's last term and moves to the
+       next slice in the cycle its slice becomes fully due.
+     - ``mux_sets`` (unit bench, ``spare_keeps_up_a``), ``rbuf_smaller_drb``
+   * - B13
+     - A frame could start in the cycle its set's packetizer copy became
+       current, and the header still read the configuration sets directly.
+     - low
+     - The header is built from the packetizer's copy, which is taken one
+       cycle before the frame can start.
+     - ``copy_margin_a`` in every run, ``frames_new_set``
+   * - B14
+     - A reset of one or two cycles during input dropped groups that the
+       predictor checker's latency properties still held in their ``$past``
+       window, so the checker fired on a correct design.
+     - low
+     - The latency properties wait out the deepest latency after a reset.
+     - ``reset_pulse``
