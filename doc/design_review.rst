@@ -287,10 +287,3 @@ specification. Each changed the specification as stated.
      - The header is built from the packetizer's copy, which is taken one
        cycle before the frame can start.
      - ``copy_margin_a`` in every run, ``frames_new_set``
-   * - B14
-     - A reset of one or two cycles during input dropped groups that the
-       predictor checker's latency properties still held in their ``$past``
-       window, so the checker fired on a correct design.
-     - low
-     - The latency properties wait out the deepest latency after a reset.
-     - ``reset_pulse``
