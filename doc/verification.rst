@@ -171,12 +171,155 @@ table, three rows were drawn to replace them, and four rows each were drawn
 for the colour history and block prediction with ``--unit``. Rows of the rate
 controller follow their lines into ``udc_rc_pkg.sv`` after its split.
 
+Coverage
+--------
+
+``make coverage`` (``dv/run_coverage.sh``) builds the harness and the unit
+benches with Verilator's line and branch coverage and its user cover points,
+runs every case and every unit scenario, merges the counter files with
+``verilator_coverage`` and sums its output per design file. Each model writes
+its counters when it is finalized. The build switch is ``COVERAGE=1`` in
+``dv/run_tests.sh`` and ``dv/unit/build_unit.sh``, and the coverage build goes
+to folders of its own (``tb-cov``, ``unit-cov``).
+
+* Every file of ``rtl/`` with code is counted. The checkers in ``rtl/chk``, the
+  benches and the harness are not, and the coverage build of the harness leaves
+  the checkers out to shorten its compile. They still run in ``make test``.
+* A line is covered when its line record in ``verilator_coverage``'s output has
+  a count above zero. A branch is one arm of an ``if``, ``case`` or ``?:`` at
+  one source position, summed over every instance and bench.
+* The counters run from the model's first evaluation, so the reset phase and
+  the random initial state are counted as well.
+* The run fails when lines or branches are under 90%, when a cover point of
+  ``dv/cov/cover_points.txt`` is never hit, when a test fails, or when an
+  exclusion no longer matches the text of its line.
+
+With ``JOBS=2`` on a shared machine whose load average stayed near 30 on
+eight cores, ``make coverage`` took 36 minutes from a clean build folder, of
+which 31 minutes were CPU time (15 minutes to build the harness). On two free
+cores that would be about 16 minutes, but we have not measured it there, so the
+25-minute budget is not shown to hold.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cov/exclusions.txt`` removes only points that no legal input can reach,
+each with its reason:
+
+======================  ===========================  ==================================
+File                    Point                        Reason
+======================  ===========================  ==================================
+``udc_ife.sv``          default arm of the state     the two-bit state names all four
+                        case                         values
+``udc_rate_seq.sv``     then arm of the next group   ``G = 1`` needs a slice width
+                                                     under 4, which fails code 1
+``udc_ec_packer.sv``    else arm of the word loop    a constant guard, every packer
+                        guard                        window is at least 80 bits with
+                                                     four words
+======================  ===========================  ==================================
+
+Results
+~~~~~~~
+
+The table gives the figures of ``make coverage`` on the current design, with
+the exclusions applied. Files without code (the package and the structural
+tops) have no points.
+
+======================  ==================  ==================
+File                    Lines               Branches
+======================  ==================  ==================
+``udc_cfg.sv``          42/42 (100.0%)      24/24 (100.0%)
+``udc_cfg_derive.sv``   314/314 (100.0%)    80/80 (100.0%)
+``udc_cfg_regs.sv``     211/211 (100.0%)    18/18 (100.0%)
+``udc_ec.sv``           167/167 (100.0%)    44/44 (100.0%)
+``udc_ec_packer.sv``    84/84 (100.0%)      23/23 (100.0%)
+``udc_ich.sv``          255/255 (100.0%)    76/76 (100.0%)
+``udc_ife.sv``          70/70 (100.0%)      38/38 (100.0%)
+``udc_ife_csc.sv``      44/44 (100.0%)      12/12 (100.0%)
+``udc_ife_deal.sv``     162/162 (100.0%)    62/62 (100.0%)
+``udc_lbuf.sv``         70/70 (100.0%)      24/24 (100.0%)
+``udc_lbuf_lane.sv``    132/132 (100.0%)    46/46 (100.0%)
+``udc_pkt.sv``          201/201 (100.0%)    58/58 (100.0%)
+``udc_pred_bp.sv``      167/167 (100.0%)    40/40 (100.0%)
+``udc_pred_front.sv``   209/209 (100.0%)    34/34 (100.0%)
+``udc_pred_loop.sv``    233/233 (100.0%)    50/50 (100.0%)
+``udc_ram_1r1w.sv``     6/6 (100.0%)        4/4 (100.0%)
+``udc_ram_sp.sv``       6/6 (100.0%)        4/4 (100.0%)
+``udc_rate_seq.sv``     42/42 (100.0%)      11/11 (100.0%)
+``udc_rbuf.sv``         71/71 (100.0%)      14/14 (100.0%)
+``udc_rbuf_sched.sv``   169/169 (100.0%)    42/42 (100.0%)
+``udc_rbuf_store.sv``   194/200 (97.0%)     62/64 (96.9%)
+``udc_rc.sv``           249/254 (98.0%)     111/112 (99.1%)
+``udc_rc_set.sv``       102/102 (100.0%)    18/18 (100.0%)
+``udc_rst_sync.sv``     5/5 (100.0%)        2/2 (100.0%)
+``udc_smux.sv``         184/184 (100.0%)    72/72 (100.0%)
+``udc_smux_fifo.sv``    63/63 (100.0%)      26/26 (100.0%)
+``udc_stat.sv``         111/111 (100.0%)    32/32 (100.0%)
+Total                   3563/3574 (99.7%)   1027/1030 (99.7%)
+======================  ==================  ==================
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in
+``dv/tb/udc_tb_cover.sv``, bound to ``udc_top`` and read from the merged
+counter file. Each is written out on its own because the counter file merges
+the points of a generate loop into one.
+
+The hits are the cycles in which a point held, over every run:
+
+============================================  ======  ===========
+Group                                         Points  Fewest hits
+============================================  ======  ===========
+corner cases of the test plan                 13      28
+modes (MAP, BP, BP repeat, midpoint, ICH)     5       2,320
+status codes 0 to 9                           10      17
+formats by depth, and ICH with BP             13      2
+sticky events other than OVERFLOW             5       4
+============================================  ======  ===========
+
+The corner cases are the first group of a slice in every column, in the first
+slice row and in a later one, ``F(n)`` at 90% of ``cap(n) - R(n - K)`` after a
+flat group of the same slice, a 4:2:0 group on a line that carries both chroma
+components, a pending register write and a commit while an active set is in
+use, and a stalled last beat of an output packet.
+
+OVERFLOW is not a cover point, because the rate control keeps the virtual
+buffer from overflowing, and codes 10 and 11 are never raised.
+
+Points not reached
+~~~~~~~~~~~~~~~~~~
+
+Three cases were added for coverage. ``cov_framing_first_beat`` breaks a frame
+on its first beat, which no other case did. ``cov_420_one_column_odd`` codes
+4:2:0 of odd height in one column, so the top level reaches the room of an odd
+last slice row, which only the rate-controller bench reached before.
+It also reaches the kept window byte of the rate buffer whose source lies past
+the window's end, which no other test did. ``cov_narrow_slices_stall`` runs
+16-pixel slices under a link that takes half the beats. It was written for the
+record write in the table below and does not reach it.
+
+The points below stay counted, because we could not show that they are
+unreachable:
+
+======================  ===================================================
+File                    Point and condition
+======================  ===================================================
+``udc_rbuf_store.sv``   two ``if`` arms of the record registers, a slice
+                        record written in the cycle in which the fetch
+                        finishes the slice one (or two) ahead of it
+``udc_rc.sv``           two lines and one ``if`` arm of ``head_min4``, the
+                        room of the current group or the rate of the pair
+                        as the strict minimum of the four heads
+======================  ===================================================
+
 Not run yet
 -----------
 
 * Formal proofs of the occupancy bound and the mux word order at slice width 16
   (``make formal``) are not written.
-* Line and branch coverage (``make coverage``) is not collected.
+* Toggle and expression coverage and the coverage of the checkers are not
+  collected.
 * A slice width of 16 cannot be coded in 4:2:0 at any depth or rate, because
   it fails code 8 (the line budget), so that width is checked in
   ``cfg_validation`` only.
