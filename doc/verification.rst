@@ -195,10 +195,10 @@ to folders of its own (``tb-cov``, ``unit-cov``).
   exclusion no longer matches the text of its line.
 
 With ``JOBS=2`` on a shared machine whose load average stayed near 30 on
-eight cores, ``make coverage`` took 36 minutes from a clean build folder, of
-which 31 minutes were CPU time (15 minutes to build the harness). On two free
-cores that would be about 16 minutes, but we have not measured it there, so the
-25-minute budget is not shown to hold.
+eight cores, ``make coverage`` took 36 minutes from a clean build folder and
+31 minutes of CPU time. The harness build alone took 15 of those minutes. On
+two free cores the CPU time comes to about 16 to 18 minutes, but we have not
+measured it there, so the 25-minute budget is not shown to hold.
 
 Exclusions
 ~~~~~~~~~~

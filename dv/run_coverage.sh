@@ -26,8 +26,9 @@ for file in dv/cov/cover_points.txt dv/cov/exclusions.txt dv/cov/cov_summary.py;
 done
 
 # TESTS
-# Every case and unit bench runs, because the whole set takes about as long as
-# the coverage build. Each run writes one counter file into the data folder.
+# Every case and unit bench runs. The runs take about as long as the coverage
+# build, so a subset would save little. Each run writes one counter file into
+# the data folder.
 rm -rf "$OUT"
 mkdir -p "$OUT/data"
 echo "coverage: building with coverage and running every test on $JOBS jobs"

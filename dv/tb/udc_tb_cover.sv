@@ -42,7 +42,7 @@ module udc_tb_cover
   localparam logic [11:0] AddrCommit = 12'h00C;
   localparam logic [11:0] AddrPicSize = 12'h020;
   localparam logic [11:0] AddrThreshLast = 12'h05C;
-  localparam int unsigned NearFullTenths = 9;
+  localparam int NearFullTenths = 9;  // signed, so that a negative F(n) compares as such
 
   // RESET SEEN
   // Flops start random, so no point is counted before the first reset. The initial
@@ -231,6 +231,9 @@ module udc_tb_cover
   for (genvar core = 0; core < NumCores; core++) begin : g_fill
     logic                  flat_seen_q;
     logic                  busy_after_flat_q;
+    logic signed [RcW+3:0] rate_sum;
+    logic signed [RcW+3:0] room;
+    logic signed [RcW+3:0] removal;
     logic signed [RcW+3:0] fill;
     logic signed [RcW+3:0] cap;
     logic signed [RcW+3:0] headroom;
@@ -246,10 +249,13 @@ module udc_tb_cover
       end
     end
 
-    assign cap = (size_rate_sum[core] < size_room[core]) ? (RcW + 4)'(size_rate_sum[core]) :
-        (RcW + 4)'(size_room[core]);
-    assign fill = (RcW + 4)'(size_fill[core]) - (RcW + 4)'(size_removal[core]);
-    assign headroom = cap - (RcW + 4)'(size_removal[core]);
+    // Elements of a signed packed array are unsigned, so each is made signed here.
+    assign rate_sum = (RcW + 4)'($signed(size_rate_sum[core]));
+    assign room = (RcW + 4)'($signed(size_room[core]));
+    assign removal = (RcW + 4)'($signed(size_removal[core]));
+    assign cap = (rate_sum < room) ? rate_sum : room;
+    assign fill = (RcW + 4)'($signed(size_fill[core])) - removal;
+    assign headroom = cap - removal;
     assign near_full[core] = size_valid[core] && busy_after_flat_q && headroom > 0 &&
         10 * fill >= NearFullTenths * headroom;
   end
