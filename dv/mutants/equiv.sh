@@ -48,6 +48,10 @@ prep -top $top
 memory_map
 
 $(if [[ -n ${NOMATCH:-} ]]; then printf '[match *]\n'; for n in $NOMATCH; do printf 'gold-nomatch %s\ngate-nomatch %s\n' "$n" "$n"; done; printf '\n'; fi)
+[strategy sat]
+use sat
+depth ${EQY_DEPTH:-2}
+
 [strategy sby]
 use sby
 depth ${EQY_DEPTH:-2}
