@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Proves with eqy that a mutant of mutants.tsv leaves its module unchanged.
-# Usage: [NOMATCH='net ...'] equiv.sh ID TOP SOURCE... (sources relative to rtl/)
+# Usage: [NOMATCH='net ...'] equiv.sh ID TOP SOURCE... (sources relative to rtl/,
+# or a proof wrapper under dv/mutants/, which gold and gate share)
 # NOMATCH names internal nets the mutant changes by construction, so eqy
 # proves the logic around them instead of the nets themselves.
 set -euo pipefail
@@ -33,17 +34,25 @@ if cmp -s "$work/gold/${file#rtl/}" "$work/gate/${file#rtl/}"; then
   exit 1
 fi
 
+source_path() {
+  if [[ $2 == dv/* ]]; then
+    printf '%s ' "$root/$2"
+  else
+    printf '%s ' "$work/$1/$2"
+  fi
+}
+
 cat >"$work/$id.eqy" <<EQY
 [options]
 splitnets on
 
 [gold]
-read_slang --top $top $(for s in $sources; do printf '%s ' "$work/gold/$s"; done)
+read_slang --top $top $(for s in $sources; do source_path gold "$s"; done)
 prep -top $top
 memory_map
 
 [gate]
-read_slang --top $top $(for s in $sources; do printf '%s ' "$work/gate/$s"; done)
+read_slang --top $top $(for s in $sources; do source_path gate "$s"; done)
 prep -top $top
 memory_map
 
