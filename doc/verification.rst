@@ -155,21 +155,83 @@ drawn with ``shuf`` by ``draw_mutants.py`` across the units, half in control
 logic, each with the test expected to catch it. The table was committed before
 any mutant ran. ``run_mutants.sh`` applies each fault to a copy of ``rtl/``,
 never to the design itself, and runs its test. A build error is not a kill.
-The rows of the units listed in ``units_in_ci.txt`` run in CI. A row leaves the
-table only when its line is gone or it does not build, and later draws only
-add rows. A survivor proved equivalent by eqy is listed in ``equivalent.txt``
-with the command that proves it (``equiv.sh``, about ten minutes each, not run
-in CI). At most two survivors are waived, in ``waivers.txt``, each with its
-reason.
+The rows of the units listed in ``units_in_ci.txt`` run in CI, which is now
+every unit. A row leaves the table only when its line is gone or it does not
+build, and later draws only add rows. A survivor proved equivalent by eqy is
+listed in ``equivalent.txt`` with the command that proves it (``equiv.sh``,
+not run in CI). At most two survivors are waived, in ``waivers.txt``, each
+with its reason.
 
-Every unit's rows run in CI. The rate buffer's mutant m05 (the fetch stops
-packing the next slice's first bytes into the row that ends a slice) survived
-every test until ``unit/smux`` checked the offer on every link type against
-the bytes due, with slices that end off an 8-byte boundary (``mux_odd_ends``).
-Rows whose line was removed by later design changes (m08, m17, m25) left the
-table, three rows were drawn to replace them, and four rows each were drawn
-for the colour history and block prediction with ``--unit``. Rows of the rate
-controller follow their lines into ``udc_rc_pkg.sv`` after its split.
+The runner keeps two lanes, each on its own copy of ``rtl/`` with half of the
+jobs. One lane takes the rows checked by a unit bench and the other the rows
+checked by a top-level test. Verilator and the test runs spend most of their
+time on one thread, so a single sequence of rows would leave a core idle. The
+first build of each lane starts from the objects of ``make test``, and Verilator
+output whose text did not change is not compiled again, so only the few
+generated files that name the tree's path are rebuilt. A fault in a unit that
+every core instantiates can still change most of the generated files of the
+top-level harness, and such a row then takes a full compile.
+
+History of the table:
+
+* The rate buffer's mutant m05 (the fetch stops packing the next slice's first
+  bytes into the row that ends a slice) survived every test until
+  ``unit/smux`` checked the offer on every link type against the bytes due,
+  with slices that end off an 8-byte boundary (``mux_odd_ends``).
+* Rows whose line was removed by later design changes (m08, m17, m25) left
+  the table, and three rows were drawn to replace them.
+* Four rows each were drawn for the colour history and block prediction with
+  ``--unit``. Rows of the rate controller follow their lines into
+  ``udc_rc_pkg.sv`` after its split.
+* Rows m43 to m62 were drawn with ``--file`` for the eleven files that had
+  none: the status unit, the line store and its lane, the front end's deal and
+  colour conversion, the entropy coder's packer, the rate sequence, the rate
+  buffer top, the rate controller's set registers, the configuration top and
+  the predictor top. Each file got its first control and first datapath line
+  of the shuffled order. The configuration and predictor tops have no datapath
+  line to draw.
+
+==========  ================================================  ==================
+Row         Fault                                             Result
+==========  ================================================  ==================
+m43         statistics of the wrong set cleared at frame end  killed (random_1)
+m44         QP histogram counts subtracted                    killed (random_1)
+m45         chroma unit 0 not taken as line first             killed (unit/loop)
+m46         chroma remainder adds the position                killed (unit/loop)
+m47         line store queue pushed without a fetch           killed (unit/loop)
+m48         window pick ANDs instead of ORs                   killed (unit/loop)
+m49         chroma of the join taken from the wrong word      killed (framing_error)
+m50         read top takes the chroma word on a tie           proved equivalent
+m51         packer fills one word too many                    survived
+m52         packer starts with a carry                        killed (random_1)
+m53         rate sequence restart inverted                    killed (unit/rc)
+m54         rate remainder subtracted                         killed (unit/rc)
+m55         pending groups count up on a due increment        killed (unit/smux)
+m56         due bytes count down                              killed (unit/smux)
+m57         YCbCr input converted as RGB                      killed (random_1)
+m58         third RGB component with the offset subtracted    killed (random_1)
+m59         multi-column flag inverted                        killed (unit/rc)
+m60         QP table clamp at ``>=`` the maximum              proved equivalent
+m61         wrong set freed at frame end                      killed (frames_new_set)
+m62         history hit without a valid candidate             killed (unit/loop)
+==========  ================================================  ==================
+
+m50 and m60 turn a ``>`` into ``>=`` in a select between the two values
+compared. The two compares differ only when the values are equal, where both
+arms give the same result, so no test can catch them. ``equiv.sh`` proves both
+with eqy. It tries yosys's SAT induction on each partition before SymbiYosys,
+because that takes well under a second per partition where SymbiYosys takes
+seconds.
+
+m51 survives its test. It changes only the packer's output words at and past
+``ec_smux_count``. The mux merges only the counted words, and the words it
+spills past its write pointer are written again before they are read, so m51
+is equivalent at the port contract in the same way as the waived m21. The
+proof wrapper ``udc_ec_packer_sent.sv`` clears those words for eqy, but the
+packer's output register then has no match and starts from a free value, so
+eqy fails in the first cycle. A proof needs the reset state as the initial
+state, which ``equiv.sh`` does not set up yet. m51 is neither proved nor
+waived, and ``make mutants`` fails on it.
 
 Not run yet
 -----------
