@@ -202,7 +202,7 @@ m47         line store queue pushed without a fetch           killed (unit/loop)
 m48         window pick ANDs instead of ORs                   killed (unit/loop)
 m49         chroma of the join taken from the wrong word      killed (framing_error)
 m50         read top takes the chroma word on a tie           proved equivalent
-m51         packer fills one word too many                    survived
+m51         packer fills one word too many                    proved at the contract
 m52         packer starts with a carry                        killed (random_1)
 m53         rate sequence restart inverted                    killed (unit/rc)
 m54         rate remainder subtracted                         killed (unit/rc)
@@ -227,11 +227,14 @@ m51 survives its test. It changes only the packer's output words at and past
 ``ec_smux_count``. The mux merges only the counted words, and the words it
 spills past its write pointer are written again before they are read, so m51
 is equivalent at the port contract in the same way as the waived m21. The
-proof wrapper ``udc_ec_packer_sent.sv`` clears those words for eqy, but the
-packer's output register then has no match and starts from a free value, so
-eqy fails in the first cycle. A proof needs the reset state as the initial
-state, which ``equiv.sh`` does not set up yet. m51 is neither proved nor
-waived, and ``make mutants`` fails on it.
+proof wrapper ``udc_ec_packer_sent.sv`` holds both packer widths of the coder
+and clears the words past each count. eqy cannot prove it, because the
+packer's output register has no match and starts from a free value, which
+fails the first cycle. ``equiv.sh`` with ``BLACKLIST`` therefore runs yosys's
+``equiv_induct`` on the wrapper, which assumes the matched nets equal in the
+cycles before the one it proves, and that proof passes. The same flow reports
+six unproven nets for m52, which does change the stream. The proof covers the
+packer only, and the claim about the mux is from reading its source.
 
 Not run yet
 -----------

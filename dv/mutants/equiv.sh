@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
 # Proves with eqy that a mutant of mutants.tsv leaves its module unchanged.
-# Usage: [NOMATCH='net ...'] equiv.sh ID TOP SOURCE... (sources relative to rtl/,
-# or a proof wrapper under dv/mutants/, which gold and gate share)
-# NOMATCH names internal nets the mutant changes by construction, so eqy
-# proves the logic around them instead of the nets themselves.
+# Usage: [NOMATCH='net ...'] [BLACKLIST='net ...'] equiv.sh ID TOP SOURCE...
+# Sources are relative to rtl/, or a proof wrapper under dv/mutants/ that gold
+# and gate share. NOMATCH names internal nets the mutant changes by
+# construction, so eqy proves the logic around them instead of the nets.
 set -euo pipefail
 
 here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
@@ -41,6 +41,35 @@ source_path() {
     printf '%s ' "$work/$1/$2"
   fi
 }
+
+# UNMATCHED REGISTERS
+# eqy starts a register it cannot match from a free value, so a register that
+# the mutant changes by construction fails its first cycle even when the
+# outputs agree from reset on. BLACKLIST names such nets, and the proof then
+# uses yosys's equiv_induct directly, which assumes every matched net equal in
+# the cycles before the one it proves.
+if [[ -n ${BLACKLIST:-} ]]; then
+  printf '%s\n' $BLACKLIST >"$work/blacklist.txt"
+  {
+    for side in gold gate; do
+      printf 'read_slang --top %s %s\n' "$top" "$(for s in $sources; do source_path "$side" "$s"; done)"
+      printf 'prep -top %s\nflatten\nasync2sync\nmemory_map\nopt_clean\n' "$top"
+      printf 'rename %s %s\ndesign -stash %s\n' "$top" "$side" "$side"
+    done
+    printf 'design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n'
+    printf 'equiv_make -blacklist %s gold gate equiv\nhierarchy -top equiv\n' "$work/blacklist.txt"
+    printf 'equiv_simple -seq 2\nequiv_induct -seq 2\nequiv_status -assert\n'
+  } >"$work/$id.ys"
+  if yosys -q -l "$work/yosys.log" "$work/$id.ys" >/dev/null 2>&1 &&
+    grep -q "Equivalence successfully proven" "$work/yosys.log"; then
+    echo "equiv $id PASS: gold and gate $top are equivalent (equiv_induct, log $work/yosys.log)"
+  else
+    grep -E 'Unproven|ERROR' "$work/yosys.log" | head -20
+    echo "equiv $id FAIL: equiv_induct did not prove equivalence (log $work/yosys.log)"
+    exit 1
+  fi
+  exit 0
+fi
 
 cat >"$work/$id.eqy" <<EQY
 [options]
