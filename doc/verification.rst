@@ -236,6 +236,17 @@ cycles before the one it proves, and that proof passes. The same flow reports
 six unproven nets for m52, which does change the stream. The proof covers the
 packer only, and the claim about the mux is from reading its source.
 
+The split of the rate controller into ``udc_rc_pkg``, ``udc_rc_set`` and
+``udc_rc`` is proved by ``equiv_rc_split.sh``, which takes the sources of the
+commit before the split as gold and the current ones as gate. After a flatten
+the moved set registers keep their names (``set_q`` and ``derived_q``), so
+``equiv_make`` matches them without match lines, and ``equiv_induct`` proves
+all 6,643 matched nets. With the fault of m22 applied to the gate, the same
+flow leaves 124 nets unproven. eqy on the flattened designs found 204
+partitions of ``derived_q`` not equivalent, and explicit matches to the
+instance's names (``u_set.set_q``) are refused as conflicting with the same
+nets' names in ``udc_rc``. We did not find the cause of the eqy result.
+
 Not run yet
 -----------
 
