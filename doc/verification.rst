@@ -242,10 +242,11 @@ commit before the split as gold and the current ones as gate. After a flatten
 the moved set registers keep their names (``set_q`` and ``derived_q``), so
 ``equiv_make`` matches them without match lines, and ``equiv_induct`` proves
 all 6,643 matched nets. With the fault of m22 applied to the gate, the same
-flow leaves 124 nets unproven. eqy on the flattened designs found 204
-partitions of ``derived_q`` not equivalent, and explicit matches to the
-instance's names (``u_set.set_q``) are refused as conflicting with the same
-nets' names in ``udc_rc``. We did not find the cause of the eqy result.
+flow leaves 124 nets unproven. eqy on the flattened designs found about two
+hundred partitions not equivalent, among them those of ``derived_q``, and
+explicit matches to the instance's names (``u_set.set_q``) are refused as
+conflicting with the same nets' names in ``udc_rc``. We did not find the cause
+of the eqy result.
 
 Not run yet
 -----------
