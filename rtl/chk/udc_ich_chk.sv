@@ -5,32 +5,34 @@ module udc_ich_chk
     localparam int unsigned PendingDepth  = HistoryLag - 1,
     localparam int unsigned PendingCountW = $clog2(PendingDepth + 1)
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input udc_cfg_sets_t                      cfg_sets,
-    input logic                               ife_ich_group_valid,
-    input udc_sgroup_t                        ife_ich_group,
-    input logic                               lbuf_ich_above_valid,
-    input udc_pixel_t    [   AboveWindow-1:0] lbuf_ich_above,
-    input logic                               rc_ich_qp_valid,
-    input logic          [           QpW-1:0] rc_ich_qp,
-    input logic                               pred_ich_rec_valid,
-    input udc_gtag_t                          pred_ich_rec_tag,
-    input udc_pixel_t    [      GroupPix-1:0] pred_ich_rec_pix,
-    input logic                               ich_pred_cand_valid,
-    input udc_ich_cand_t                      ich_pred_cand,
-    input logic                               serve_first,
-    input logic                               serve_second,
-    input logic                               serve_third,
-    input logic                               lookup_slice_first,
-    input logic                               valid_q3,
-    input udc_pixel_t    [HistoryEntries-1:0] cand_colour_d4,
-    input udc_pixel_t    [HistoryEntries-1:0] history_colour_q,
-    input logic          [HistoryEntries-1:0] history_valid_q,
-    input logic          [ PendingCountW-1:0] pending_count_q,
-    input logic                               push,
-    input logic                               flush,
-    input logic                               apply_update
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input udc_cfg_sets_t                                   cfg_sets,
+    input logic                                            ife_ich_group_valid,
+    input udc_sgroup_t                                     ife_ich_group,
+    input logic                                            lbuf_ich_above_valid,
+    input udc_pixel_t    [   AboveWindow-1:0]              lbuf_ich_above,
+    input logic                                            rc_ich_qp_valid,
+    input logic          [           QpW-1:0]              rc_ich_qp,
+    input logic                                            pred_ich_rec_valid,
+    input udc_gtag_t                                       pred_ich_rec_tag,
+    input udc_pixel_t    [      GroupPix-1:0]              pred_ich_rec_pix,
+    input logic                                            ich_pred_cand_valid,
+    input udc_ich_cand_t                                   ich_pred_cand,
+    input logic          [               1:0]              set_enable_q,
+    input logic          [               1:0][NumComp-1:0] set_wide_q,
+    input logic                                            serve_first,
+    input logic                                            serve_second,
+    input logic                                            serve_third,
+    input logic                                            lookup_slice_first,
+    input logic                                            valid_q3,
+    input udc_pixel_t    [HistoryEntries-1:0]              cand_colour_d4,
+    input udc_pixel_t    [HistoryEntries-1:0]              history_colour_q,
+    input logic          [HistoryEntries-1:0]              history_valid_q,
+    input logic          [ PendingCountW-1:0]              pending_count_q,
+    input logic                                            push,
+    input logic                                            flush,
+    input logic                                            apply_update
 );
 
   localparam int unsigned QpArrival = 1 + RcQpLatency;  // the request leaves one cycle after the group
@@ -112,6 +114,28 @@ module udc_ich_chk
       ife_ich_group_valid, ExitLatency
   ))
   else $error("reconstruction not at the loop exit of a group");
+
+  // SET REGISTERS
+  // The lookup reads what it derives from a set one cycle late, so the set must be settled
+  // by the time a group that uses it arrives.
+  udc_cfg_t               arrive_cfg;
+  logic     [NumComp-1:0] arrive_wide;
+
+  assign arrive_cfg = cfg_sets[ife_ich_group.tag.set_id];
+
+  always_comb begin
+    for (int c = 0; c < NumComp; c++) begin
+      arrive_wide[c] = (c != 0) && !arrive_cfg.ycbcr;
+    end
+  end
+
+  set_settled_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ife_ich_group_valid |->
+    set_wide_q[ife_ich_group.tag.set_id] == arrive_wide &&
+    set_enable_q[ife_ich_group.tag.set_id] ==
+    (arrive_cfg.ich_en && arrive_cfg.chroma == Chroma444))
+  else $error("set changed within a cycle of a group that uses it");
 
   // GROUP CADENCE
   // The deferred update relies on group n - 3 issuing at least 7 cycles and group n - 4 at
@@ -332,7 +356,7 @@ module udc_ich_chk
 
   // Only some fields of the configuration and tags are checked here.
   logic unused_fields;
-  assign unused_fields = ^{out_cfg, pred_ich_rec_tag};
+  assign unused_fields = ^{out_cfg, arrive_cfg, pred_ich_rec_tag};
 
   always_comb begin
     for (int c = 0; c < NumComp; c++) begin
