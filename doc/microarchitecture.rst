@@ -162,7 +162,8 @@ every group at the loop exit (``pred_lbuf_wr_*``, 7 cycles after the group).
 =====  ================================================================
 Cycle  Work
 =====  ================================================================
-0-2    one real pixel a cycle against the 32 entries: per entry the
+0      the group is registered
+1-3    one real pixel a cycle against the 32 entries: per entry the
        smallest QP that accepts it
 2      the window arrives, all 3 pixels against its 7 entries in parallel
 3      QP compare, lowest accepted index, colour select, ``hit`` gated by
@@ -180,16 +181,17 @@ reconstruction arrives. This relies on the front end's cadence: group
 ``n - 3`` at least 7 cycles and group ``n - 4`` at least 10 cycles before
 group ``n``, which the checker asserts.
 
-Pixel 0 is compared in the cycle its group arrives, so that path starts at the
-input port. We keep it short:
+No input port reaches the comparators. The group is registered on arrival and
+pixel ``p`` is compared ``p + 1`` cycles later, from registers:
 
-- The comparator inputs are selected from registered state only. The second and
-  third lookups take priority and the arriving pixel is the default, because a
-  new group never arrives while one of them is served. The group valid only
-  drives write enables.
-- Pixel 0 is never padded, so it bypasses the padding mux.
-- The lookup takes ``wide`` and the enable from per-set registers instead of
-  ``cfg_sets``, because a set settles ``CfgSettleCycles`` before its first group.
+- The last pixel of a full group is compared in cycle 3, together with the QP.
+  Its entries go straight to the select as accepted or not (every component
+  within ``udc_shift`` at the QP), and no slot is written. The select then reads
+  the colours from the history itself, which moves only at the end of that cycle.
+- A shorter group finishes its lookups by cycle 2, so its slots and the copy of
+  entries 0 to 24 are complete when the QP arrives.
+- ``wide`` and the enable come from per-set registers instead of ``cfg_sets``,
+  because a set settles ``CfgSettleCycles`` before its first group.
 - Luma never exceeds ``InSampleW`` bits, so its top bit is cleared where a
   colour enters the unit and synthesis drops it from the history, the queue,
   the comparators and the select.

@@ -75,6 +75,17 @@ module udc_ich
     return least;
   endfunction
 
+  // An entry is accepted at qp when no component needs more shift than udc_shift gives.
+  function automatic logic accepts(input logic [NumComp-1:0][NeedW-1:0] need,
+                                   input logic [NumComp-1:0] wide, input logic [QpW-1:0] qp);
+    logic fail;
+    fail = 1'b0;
+    for (int c = 0; c < NumComp; c++) begin
+      fail = fail || need[c][udc_shift(qp, c, wide[c])];
+    end
+    return !fail;
+  endfunction
+
   // Luma never passes InSampleW bits, so its top bit is dropped wherever a colour enters
   // and the history, comparators and select carry it as a constant.
   function automatic udc_pixel_t luma_trim(input udc_pixel_t pixel);
@@ -198,6 +209,36 @@ module udc_ich
     end
   end
 
+  // STAGE 3 REGISTERS
+  logic                     valid_q3;
+  logic                     enable_q3;
+  logic                     slice_first_q3;
+  logic                     first_line_q3;
+  logic       [        1:0] last_pix_q3;
+  logic       [NumComp-1:0] wide_q3;
+  udc_pixel_t               pix_last_q3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q3 <= 1'b0;
+    end else if (valid_q2 || valid_q3) begin
+      valid_q3 <= valid_q2;
+    end
+  end
+
+  // A group that starts a slice sees an empty history, so it never hits. Its lookups are
+  // not gated, and its slots can hold the window of the group before it.
+  always_ff @(posedge clk) begin
+    if (valid_q2) begin
+      enable_q3      <= enable_q2 && !slice_first_q2;
+      slice_first_q3 <= slice_first_q2;
+      first_line_q3  <= first_line_q2;
+      last_pix_q3    <= last_pix_q2;
+      wide_q3        <= wide_q2;
+      pix_last_q3    <= pix_q2[GroupPix-1];
+    end
+  end
+
   // HISTORY STATE
   // The history seen by the lookups of group n is H(n - 4). The update of group n - 3 is
   // held back in the pending queue and applied in the cycle of the last lookup of group n.
@@ -209,8 +250,9 @@ module udc_ich
   logic       [ LookupCountW-1:0]                lookup_count_q;
 
   // HISTORY LOOKUP
-  // The history is searched for one real pixel a cycle, pixel p in the cycle p after the
-  // group. A group keeps the next one back by its real pixels, so lookups never overlap.
+  // The history is searched for one real pixel a cycle, pixel p in the cycle p + 1 after
+  // the group, so every comparator input comes from a register. A group keeps the next one
+  // back by its real pixels, so lookups never overlap.
   logic                                          serve_first;
   logic                                          serve_second;
   logic                                          serve_third;
@@ -221,51 +263,49 @@ module udc_ich
   logic       [      NumComp-1:0]                lookup_wide;
   logic       [     GroupPix-1:0]                lookup_write;
   logic       [        Slots-1:0][      QpW-1:0] lookup_least;
+  logic       [        Slots-1:0]                lookup_accept;
   logic                                          above_compare;
   udc_pixel_t                                    shared_pix;
   logic       [      NumComp-1:0]                shared_wide;
   logic                                          clear_history;
   logic                                          apply_update;
 
-  assign serve_first  = ife_ich_group_valid;
-  assign serve_second = valid_q1 && (last_pix_q1 != 2'd0);
-  assign serve_third  = valid_q2 && (last_pix_q2 == 2'd2);
+  assign serve_first  = valid_q1;
+  assign serve_second = valid_q2 && (last_pix_q2 != 2'd0);
+  assign serve_third  = valid_q3 && (last_pix_q3 == 2'd2);
   assign lookup_valid = serve_first || serve_second || serve_third;
 
-  // The registered lookups take priority, so that the group valid never steers the
-  // comparator inputs. A new group never arrives while one of them is served.
   always_comb begin
-    if (serve_second) begin
-      lookup_pix         = pix_q1[1];
-      lookup_wide        = wide_q1;
-      lookup_slice_first = slice_first_q1;
-      lookup_last        = (last_pix_q1 == 2'd1);
-    end else if (serve_third) begin
-      lookup_pix         = pix_q2[2];
+    if (serve_third) begin
+      lookup_pix         = pix_last_q3;
+      lookup_wide        = wide_q3;
+      lookup_slice_first = slice_first_q3;
+      lookup_last        = 1'b1;
+    end else if (serve_second) begin
+      lookup_pix         = pix_q2[1];
       lookup_wide        = wide_q2;
       lookup_slice_first = slice_first_q2;
-      lookup_last        = 1'b1;
+      lookup_last        = (last_pix_q2 == 2'd1);
     end else begin
-      lookup_pix         = group_pix[0];
-      lookup_wide        = wide_d1;
-      lookup_slice_first = tag_d1.slice_first;
-      lookup_last        = (tag_d1.last_pix == 2'd0);
+      lookup_pix         = pix_q1[0];
+      lookup_wide        = wide_q1;
+      lookup_slice_first = slice_first_q1;
+      lookup_last        = (last_pix_q1 == 2'd0);
     end
   end
 
-  // result slot, the last real pixel in slot 2
+  // Result slot, the last real pixel in slot 2. The third lookup meets the QP in its own
+  // cycle, so it goes straight to the select and writes no slot.
   always_comb begin
     lookup_write = '0;
     if (serve_second) begin
-      if (last_pix_q1 == 2'd1) begin
+      if (last_pix_q2 == 2'd1) begin
         lookup_write[2] = 1'b1;
       end else begin
         lookup_write[1] = 1'b1;
       end
-    end else if (serve_third) begin
-      lookup_write[2] = 1'b1;
     end else if (serve_first) begin
-      case (tag_d1.last_pix)
+      case (last_pix_q1)
         2'd0:    lookup_write[2] = 1'b1;
         2'd1:    lookup_write[1] = 1'b1;
         default: lookup_write[0] = 1'b1;
@@ -304,7 +344,8 @@ module udc_ich
       end
     end
 
-    assign lookup_least[k] = present ? least_qp(need, wide) : QpNever;
+    assign lookup_least[k]  = present ? least_qp(need, wide) : QpNever;
+    assign lookup_accept[k] = present && accepts(need, wide, rc_ich_qp);
   end
 
   assign clear_history = lookup_valid && lookup_last && lookup_slice_first;
@@ -398,28 +439,6 @@ module udc_ich
     end
   end
 
-  // STAGE 3 REGISTERS
-  logic       valid_q3;
-  logic       enable_q3;
-  logic [1:0] last_pix_q3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q3 <= 1'b0;
-    end else if (valid_q2 || valid_q3) begin
-      valid_q3 <= valid_q2;
-    end
-  end
-
-  // A group that starts a slice sees an empty history, so it never hits. Its lookups are
-  // not gated, and its slots can hold the window of the group before it.
-  always_ff @(posedge clk) begin
-    if (valid_q2) begin
-      enable_q3   <= enable_q2 && !slice_first_q2;
-      last_pix_q3 <= last_pix_q2;
-    end
-  end
-
   // STAGE 3: SELECT
   udc_pixel_t    [   Slots-1:0]                    cand_colour_d4;
   logic          [GroupPix-1:0][        Slots-1:0] accept_d4;
@@ -429,12 +448,25 @@ module udc_ich
   udc_pixel_t    [GroupPix-1:0]                    slot_colour_d4;
   udc_ich_cand_t                                   cand_d4;
 
-  assign cand_colour_d4 = {top_colour_q, history_snapshot_q};
+  // A group with three real pixels looks up its last one here, before the history moves.
+  always_comb begin
+    cand_colour_d4 = {top_colour_q, history_snapshot_q};
+    if (serve_third) begin
+      cand_colour_d4[WindowBase-1:0] = history_colour_q[WindowBase-1:0];
+      if (first_line_q3) begin
+        cand_colour_d4[Slots-1:WindowBase] = history_colour_q[Slots-1:WindowBase];
+      end
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < GroupPix; s++) begin
       for (int k = 0; k < Slots; k++) begin
-        accept_d4[s][k] = rc_ich_qp >= slot_least_q[s][k];
+        if (s == GroupPix - 1 && serve_third && (k < WindowBase || first_line_q3)) begin
+          accept_d4[s][k] = lookup_accept[k];
+        end else begin
+          accept_d4[s][k] = rc_ich_qp >= slot_least_q[s][k];
+        end
       end
     end
   end

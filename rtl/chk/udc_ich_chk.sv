@@ -304,7 +304,7 @@ module udc_ich_chk
   logic     select_ok;
 
   always_comb begin
-    lookup_expect = serve_first ? expect_d1 : serve_second ? expect_q[1] : expect_q[2];
+    lookup_expect = serve_first ? expect_q[1] : serve_second ? expect_q[2] : expect_q[3];
     lookup_ok = 1'b1;
     for (int k = 0; k < HistoryEntries; k++) begin
       if ((history_valid_q[k] && !lookup_slice_first) != lookup_expect.valid[k] ||
