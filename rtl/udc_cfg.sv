@@ -193,7 +193,7 @@ module udc_cfg
     if (!rst_n) begin
       frame_valid_q <= 1'b0;
       frame_set_q   <= 1'b0;
-    end else begin
+    end else if (bind_frame || frame_valid_q) begin
       frame_valid_q <= bind_frame;
       if (bind_frame) frame_set_q <= start_set;
     end

@@ -291,13 +291,14 @@ module udc_cfg_regs
   assign capture = psel && !(penable && pready_q);
   assign error   = !aligned || !mapped || (pwrite && !writable);
 
+  // The error and write flags are only set together with pready_q, so pready_q also tells
+  // when they need clearing.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
       write_q   <= 1'b0;
-    end else begin
-      // Access-cycle flags load on every clock.
+    end else if (capture || pready_q) begin
       pready_q  <= capture;
       pslverr_q <= capture && error;
       write_q   <= capture && pwrite && !error;

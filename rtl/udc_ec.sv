@@ -206,8 +206,8 @@ module udc_ec
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e1_valid_q <= 1'b0;
-    end else begin
-      e1_valid_q <= pred_ec_group_valid;  // valid bits move every cycle
+    end else if (pred_ec_group_valid || e1_valid_q) begin
+      e1_valid_q <= pred_ec_group_valid;
     end
   end
 
@@ -405,8 +405,8 @@ module udc_ec
     if (!rst_n) begin
       ec_smux_len_valid <= 1'b0;
       ec_stat_valid     <= 1'b0;
-    end else begin
-      ec_smux_len_valid <= len_ready;  // valid bits move every cycle
+    end else if (len_ready || ec_smux_len_valid) begin
+      ec_smux_len_valid <= len_ready;
       ec_stat_valid     <= len_ready;
     end
   end

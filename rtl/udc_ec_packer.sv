@@ -180,13 +180,15 @@ module udc_ec_packer
   end
 
   // OUTPUT REGISTERS
+  // The words are zero whenever the count is, so the count and the last flag tell when the
+  // outputs still need clearing.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_count <= '0;
       words      <= '0;
       word_last  <= 1'b0;
-    end else begin
-      word_count <= count_d;  // outputs follow every cycle, zero when idle
+    end else if (part_en || (word_count != '0) || word_last) begin
+      word_count <= count_d;
       words      <= words_d;
       word_last  <= last_d;
     end

@@ -82,21 +82,31 @@ module udc_pred_front
   // SET REGISTERS
   // A set is written CfgSettleCycles or more before its first group arrives, so what the
   // arrival stage derives from it is registered and no path runs from cfg_sets into flatness.
+  logic [1:0][NumComp-1:0][ThreshW-1:0] set_thresh_d;
   logic [1:0][NumComp-1:0][ThreshW-1:0] set_thresh_q;
+  logic [1:0]                           set_is444_d;
   logic [1:0]                           set_is444_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      set_thresh_q <= '0;
-      set_is444_q  <= '0;
-    end else begin
-      for (int set = 0; set < 2; set++) begin
-        set_is444_q[set] <= (cfg_sets[set].chroma == Chroma444);
-        for (int c = 0; c < NumComp; c++) begin
-          logic [BpcW-1:0] depth;
-          depth = cfg_sets[set].bpc + BpcW'((c != 0) && !cfg_sets[set].ycbcr);
-          set_thresh_q[set][c] <= ThreshW'(cfg_sets[set].flat_threshold) << (depth - BpcW'(MinBpc));
-        end
+  always_comb begin
+    for (int set = 0; set < 2; set++) begin
+      set_is444_d[set] = (cfg_sets[set].chroma == Chroma444);
+      for (int c = 0; c < NumComp; c++) begin
+        logic [BpcW-1:0] depth;
+        depth = cfg_sets[set].bpc + BpcW'((c != 0) && !cfg_sets[set].ycbcr);
+        set_thresh_d[set][c] = ThreshW'(cfg_sets[set].flat_threshold) << (depth - BpcW'(MinBpc));
+      end
+    end
+  end
+
+  for (genvar set = 0; set < 2; set++) begin : gen_set
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        set_thresh_q[set] <= '0;
+        set_is444_q[set]  <= 1'b0;
+      end else if ((set_thresh_q[set] != set_thresh_d[set]) ||
+                   (set_is444_q[set] != set_is444_d[set])) begin
+        set_thresh_q[set] <= set_thresh_d[set];
+        set_is444_q[set]  <= set_is444_d[set];
       end
     end
   end

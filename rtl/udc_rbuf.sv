@@ -177,27 +177,40 @@ module udc_rbuf
   // The set fields are copied first and the limits are derived from the
   // copies over two more stages. A set is written at its frame's start, long
   // before the frame's first slot, so the limits simply follow both sets.
+  // Each stage loads only when its value changes, which lets its flops be gated.
   for (genvar set = 0; set < 2; set++) begin : gen_limit
     localparam int ThirdW = ChunkW + 17;
     localparam int ThirdScale = 21846;  // 2^16 / 3 rounded up, exact below 2^14
 
+    logic        [    ChunkW+1:0] chunk_d;
     logic        [    ChunkW+1:0] chunk_q;
     logic        [           2:0] cols_q;
     logic signed [      LagW-1:0] lag_q;
     logic        [    MaxSeW-1:0] max_se_q;
+    logic                         three_subs_d;
     logic                         three_subs_q;
     logic        [    RateQW-1:0] rate_q_q;
     logic        [ MuxDelayW-1:0] mux_delay_q;
+    logic                         copy_load;
     logic        [    ThirdW-1:0] thirds;
     logic        [    ChunkW+1:0] backlog_bytes;
     logic        [    ChunkW+1:0] backlog_bytes_q;
     logic signed [      LagW-1:0] lag_d2_q;
     logic        [GroupBitsW-1:0] group_bits;
     logic        [GroupBitsW-1:0] group_bits_q;
+    logic        [   FlightW-1:0] flight_groups;
     logic        [   FlightW-1:0] flight_groups_q;
+    logic                         terms_load;
     logic        [     RoomW-1:0] room_limit;
 
     // set copy
+    assign chunk_d = (ChunkW + 2)'(cfg_sets[set].chunk_size);
+    assign three_subs_d = cfg_sets[set].active_substreams == 2'd3;
+    assign copy_load = (chunk_q != chunk_d) || (cols_q != cfg_sets[set].slice_cols) ||
+        (lag_q != cfg_sets[set].lag) || (max_se_q != cfg_sets[set].max_se) ||
+        (three_subs_q != three_subs_d) || (rate_q_q != cfg_sets[set].rate_q) ||
+        (mux_delay_q != cfg_sets[set].mux_delay);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         chunk_q      <= '0;
@@ -207,12 +220,12 @@ module udc_rbuf
         three_subs_q <= 1'b0;
         rate_q_q     <= '0;
         mux_delay_q  <= '0;
-      end else begin
-        chunk_q      <= (ChunkW + 2)'(cfg_sets[set].chunk_size);
+      end else if (copy_load) begin
+        chunk_q      <= chunk_d;
         cols_q       <= cfg_sets[set].slice_cols;
         lag_q        <= cfg_sets[set].lag;
         max_se_q     <= cfg_sets[set].max_se;
-        three_subs_q <= cfg_sets[set].active_substreams == 2'd3;
+        three_subs_q <= three_subs_d;
         rate_q_q     <= cfg_sets[set].rate_q;
         mux_delay_q  <= cfg_sets[set].mux_delay;
       end
@@ -238,17 +251,21 @@ module udc_rbuf
       end
     end
 
+    assign flight_groups = FlightW'(mux_delay_q) + FlightW'(FlightGroups);
+    assign terms_load = (backlog_bytes_q != backlog_bytes) || (lag_d2_q != lag_q) ||
+        (group_bits_q != group_bits) || (flight_groups_q != flight_groups);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         backlog_bytes_q <= '0;
         lag_d2_q        <= '0;
         group_bits_q    <= '0;
         flight_groups_q <= '0;
-      end else begin
+      end else if (terms_load) begin
         backlog_bytes_q <= backlog_bytes;
         lag_d2_q        <= lag_q;
         group_bits_q    <= group_bits;
-        flight_groups_q <= FlightW'(mux_delay_q) + FlightW'(FlightGroups);
+        flight_groups_q <= flight_groups;
       end
     end
 
@@ -265,7 +282,7 @@ module udc_rbuf
       if (!rst_n) begin
         set_budget_q[set] <= '0;
         room_limit_q[set] <= '0;
-      end else begin
+      end else if ((set_budget_q[set] != set_budget[set]) || (room_limit_q[set] != room_limit)) begin
         set_budget_q[set] <= set_budget[set];
         room_limit_q[set] <= room_limit;
       end

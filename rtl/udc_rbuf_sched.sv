@@ -45,20 +45,26 @@ module udc_rbuf_sched
     logic [FillW-1:0]       slice_bytes;
   } sched_set_t;
 
+  sched_set_t set_d[2];
   sched_set_t set_q[2];
 
+  // A copy loads only when its set changes, which lets its flops be gated.
   for (genvar set = 0; set < 2; set++) begin : gen_set
+    always_comb begin
+      set_d[set].groups       = cfg_sets[set].groups;
+      set_d[set].chunk_size   = cfg_sets[set].chunk_size;
+      set_d[set].rate_q       = cfg_sets[set].rate_q;
+      set_d[set].rate_r       = cfg_sets[set].rate_r;
+      set_d[set].slice_groups = cfg_sets[set].slice_groups;
+      set_d[set].drain_delay  = cfg_sets[set].drain_delay;
+      set_d[set].slice_bytes  = FillW'(cfg_sets[set].slice_bits >> 3);
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         set_q[set] <= '0;
-      end else begin
-        set_q[set].groups       <= cfg_sets[set].groups;
-        set_q[set].chunk_size   <= cfg_sets[set].chunk_size;
-        set_q[set].rate_q       <= cfg_sets[set].rate_q;
-        set_q[set].rate_r       <= cfg_sets[set].rate_r;
-        set_q[set].slice_groups <= cfg_sets[set].slice_groups;
-        set_q[set].drain_delay  <= cfg_sets[set].drain_delay;
-        set_q[set].slice_bytes  <= FillW'(cfg_sets[set].slice_bits >> 3);
+      end else if (set_q[set] != set_d[set]) begin
+        set_q[set] <= set_d[set];
       end
     end
   end

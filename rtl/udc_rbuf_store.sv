@@ -60,14 +60,17 @@ module udc_rbuf_store
 
   // SET FIELDS
   // The slice size is copied per set, as the schedule does with its fields.
+  logic [FillW-1:0] slice_bytes_d[2];
   logic [FillW-1:0] slice_bytes_q[2];
 
   for (genvar set = 0; set < 2; set++) begin : gen_set
+    assign slice_bytes_d[set] = FillW'(cfg_sets[set].slice_bits >> 3);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slice_bytes_q[set] <= '0;
-      end else begin
-        slice_bytes_q[set] <= FillW'(cfg_sets[set].slice_bits >> 3);
+      end else if (slice_bytes_q[set] != slice_bytes_d[set]) begin
+        slice_bytes_q[set] <= slice_bytes_d[set];
       end
     end
   end

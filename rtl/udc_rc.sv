@@ -453,8 +453,8 @@ module udc_rc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q1_valid_q <= 1'b0;
-    end else begin
-      q1_valid_q <= req_accept;  // valid bits move every cycle
+    end else if (req_accept || q1_valid_q) begin
+      q1_valid_q <= req_accept;
     end
   end
 
@@ -555,8 +555,8 @@ module udc_rc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rc_pred_qp_valid <= 1'b0;
-    end else begin
-      rc_pred_qp_valid <= q1_valid_q;  // valid bits move every cycle
+    end else if (q1_valid_q || rc_pred_qp_valid) begin
+      rc_pred_qp_valid <= q1_valid_q;
     end
   end
 
@@ -684,8 +684,8 @@ module udc_rc
     if (!rst_n) begin
       rc_ec_stuff_valid <= 1'b0;
       rc_stat_overflow  <= 1'b0;
-    end else begin
-      rc_ec_stuff_valid <= pred_rc_size_valid;  // valid bits move every cycle
+    end else if (pred_rc_size_valid || rc_ec_stuff_valid) begin
+      rc_ec_stuff_valid <= pred_rc_size_valid;
       rc_stat_overflow  <= pred_rc_size_valid && over_now;
     end
   end

@@ -149,14 +149,30 @@ module udc_rc_set
   // A set is written CfgSettleCycles or more before its first group reaches this unit. Each
   // set is copied in the first cycle and derived in the second, so no path runs from
   // cfg_sets into the group pipeline.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      set_q     <= '0;
-      derived_q <= '0;
-    end else begin
-      for (int set = 0; set < 2; set++) begin
-        set_q[set]     <= copy_set(cfg_sets[set]);
-        derived_q[set] <= derive(set_q[set]);
+  rc_set_t     [1:0] set_d;
+  rc_derived_t [1:0] derived_d;
+
+  always_comb begin
+    for (int set = 0; set < 2; set++) begin
+      set_d[set]     = copy_set(cfg_sets[set]);
+      derived_d[set] = derive(set_q[set]);
+    end
+  end
+
+  for (genvar set = 0; set < 2; set++) begin : gen_set
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        set_q[set] <= '0;
+      end else if (set_q[set] != set_d[set]) begin
+        set_q[set] <= set_d[set];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        derived_q[set] <= '0;
+      end else if (derived_q[set] != derived_d[set]) begin
+        derived_q[set] <= derived_d[set];
       end
     end
   end

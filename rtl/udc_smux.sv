@@ -158,6 +158,7 @@ module udc_smux
   for (genvar set = 0; set < 2; set++) begin : gen_set
     logic [NumSubstreams-1:0] active;
     logic [   WordCountW-1:0] words;
+    logic                     load;
 
     always_comb begin
       for (int sub = 0; sub < NumSubstreams; sub++) begin
@@ -167,13 +168,17 @@ module udc_smux
 
     assign words = WordCountW'((SpanW'(cfg_sets[set].max_se) + SpanW'(MuxWordW - 1)) >> 4);
 
+    assign load = (set_mux_delay_q[set] != cfg_sets[set].mux_delay) ||
+        (set_max_se_q[set] != cfg_sets[set].max_se) || (set_active_q[set] != active) ||
+        (set_init_words_q[set] != words);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         set_mux_delay_q[set]  <= '0;
         set_max_se_q[set]     <= '0;
         set_active_q[set]     <= '0;
         set_init_words_q[set] <= '0;
-      end else begin
+      end else if (load) begin
         set_mux_delay_q[set]  <= cfg_sets[set].mux_delay;
         set_max_se_q[set]     <= cfg_sets[set].max_se;
         set_active_q[set]     <= active;
