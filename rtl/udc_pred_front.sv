@@ -82,6 +82,7 @@ module udc_pred_front
   // SET REGISTERS
   // A set is written CfgSettleCycles or more before its first group arrives, so what the
   // arrival stage derives from it is registered and no path runs from cfg_sets into flatness.
+  // The registers load only on a change, so their flops can be gated.
   logic [1:0][NumComp-1:0][ThreshW-1:0] set_thresh_d;
   logic [1:0][NumComp-1:0][ThreshW-1:0] set_thresh_q;
   logic [1:0]                           set_is444_d;

@@ -59,7 +59,8 @@ module udc_rbuf_store
   logic [RecDepth-1:0] rec_done_q;  // every word of the slice is written
 
   // SET FIELDS
-  // The slice size is copied per set, as the schedule does with its fields.
+  // The slice size is copied per set, as the schedule does with its fields, and loads only
+  // on a change.
   logic [FillW-1:0] slice_bytes_d[2];
   logic [FillW-1:0] slice_bytes_q[2];
 

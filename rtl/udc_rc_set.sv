@@ -148,7 +148,8 @@ module udc_rc_set
   // SET REGISTERS
   // A set is written CfgSettleCycles or more before its first group reaches this unit. Each
   // set is copied in the first cycle and derived in the second, so no path runs from
-  // cfg_sets into the group pipeline.
+  // cfg_sets into the group pipeline. The registers load only on a change, so their flops can
+  // be gated.
   rc_set_t     [1:0] set_d;
   rc_derived_t [1:0] derived_d;
 

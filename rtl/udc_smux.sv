@@ -149,7 +149,8 @@ module udc_smux
 
   // The set fields and what the first step derives from them are kept per
   // set, which takes the configuration registers off the step path. The copy
-  // is current well before a core reads a newly written set.
+  // is current well before a core reads a newly written set. It loads only on a
+  // change, so its flops can be gated.
   logic  [    MuxDelayW-1:0]                 set_mux_delay_q [2];
   logic  [       MaxSeW-1:0]                 set_max_se_q    [2];
   logic  [NumSubstreams-1:0]                 set_active_q    [2];
