@@ -121,11 +121,6 @@ if [[ -n ${SYN_UNITS:-} ]]; then
 fi
 # The target keeps 15% of the period for wires, which this run does not see.
 target=$(((SYN_PERIOD * 15 + 99) / 100))
-if awk -v s="$setup" -v t="$target" 'BEGIN {exit !(s < t)}'; then
-  echo "synth: $top setup slack is under the $target ps target for synthesis"
-else
-  echo "synth: $top setup slack meets the $target ps target for synthesis"
-fi
 if awk -v s="$setup" 'BEGIN {exit !(s < 0)}'; then
   echo "SYNTH FAIL: $top misses 1876 ps by ${setup#-} ps"
   exit 1
@@ -134,4 +129,8 @@ if awk -v s="$hold" 'BEGIN {exit !(s < 0)}'; then
   echo "SYNTH FAIL: $top violates hold by ${hold#-} ps"
   exit 1
 fi
-echo "SYNTH PASS: $top meets 1876 ps"
+if awk -v s="$setup" -v t="$target" 'BEGIN {exit !(s < t)}'; then
+  echo "SYNTH FAIL: $top setup slack $setup ps is under the $target ps kept for wires"
+  exit 1
+fi
+echo "SYNTH PASS: $top meets 1876 ps with $setup ps of the $target ps kept for wires"
