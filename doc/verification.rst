@@ -265,12 +265,16 @@ History of the table:
   the predictor top. Each file got its first control and first datapath line
   of the shuffled order. The configuration and predictor tops have no datapath
   line to draw.
+* The byte ring of the rate buffer and the single-stage status accumulation
+  removed the lines of m31 and m44, which left the table. m63 was drawn with
+  ``--file`` to keep a datapath row in the status unit. m37 follows its line,
+  which is indented one level deeper since the history's last lookup meets the
+  QP in the select.
 
 ==========  ================================================  ==================
 Row         Fault                                             Result
 ==========  ================================================  ==================
 m43         statistics of the wrong set cleared at frame end  killed (random_1)
-m44         QP histogram counts subtracted                    killed (random_1)
 m45         chroma unit 0 not taken as line first             killed (unit/loop)
 m46         chroma remainder adds the position                killed (unit/loop)
 m47         line store queue pushed without a fetch           killed (unit/loop)
