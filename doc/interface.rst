@@ -76,7 +76,10 @@ The frame's input ends there: the block drops beats until the next ``tuser``
 beat, codes the rest of the frame as padding pixels (every input sample
 ``2^(bpc - 1)``) under the frame's own configuration, and raises the sticky
 ``FRAMING`` status bit. The ``tuser`` beat that ended the frame is kept as the
-start of the next frame, and it is accepted only once the padding is in.
+start of the next frame. It is accepted in the cycle after the last padding
+beat goes in, unless another of the stall reasons above holds in that cycle.
+For the hold after a frame whose set has a larger ``D``, the last padding beat
+counts as the broken frame's last input beat.
 
 Compressed output
 -----------------
