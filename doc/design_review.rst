@@ -50,7 +50,7 @@ Plan review
        ahead of the rate, and validation rejects a forced group larger than
        the per-group rate (code 8).
      - ``noise_6bpp_permissive``, ``cfg_validation``, ``cfg_derive_sweep``;
-       the formal occupancy proof is not written
+       ``make formal`` (occupancy bound, bounded to one slice)
    * - R5
      - A new set made active at the input start of frame would have coded and
        paced the previous frame's tail under the new set.
@@ -81,7 +81,7 @@ Plan review
      - 16-bit mux words and a 5-bit minimum unit length give ``M`` of 13 to
        22 groups, and L = 16 validates (8-bit, m = 1, 8 bpp with BP off).
      - ``cfg_validation``, ``latency_l16``, ``latency_tools`` (L = 16 with
-       ICH); the formal proofs at L = 16 are not written
+       ICH); ``make formal`` at L = 16 (bounded)
    * - R9
      - At L = 1,024 and 8 bpp a line is 23.95 bits per group, so a whole
        number per slot drifted between model and design.

@@ -96,7 +96,7 @@ if [[ -n ${SYN_UNITS:-} ]]; then
   cells=$(awk -v top="$top" '$1 == top {print $2}' "$out/units.txt")
   area=$(awk -v top="$top" '$1 == top {print $4}' "$out/units.txt")
 fi
-if [[ -n $core_cells && -z $core_count ]]; then
+if [[ $top != udc_slice_core && -n $core_cells && -z $core_count ]]; then
   echo "SYNTH FAIL: udc_slice_core is kept but its instances are not counted, see $out/stat.txt" >&2
   exit 1
 fi
@@ -106,7 +106,7 @@ if [[ -z $setup || -z $hold || ! $cells =~ ^[0-9]+$ ]]; then
 fi
 
 echo "synth: $top cells $cells area ${area:-?} um^2"
-if [[ -n $core_cells && -z ${SYN_UNITS:-} ]]; then
+if [[ $top != udc_slice_core && -n $core_cells && -z ${SYN_UNITS:-} ]]; then
   echo "synth: udc_slice_core mapped once with $core_cells cells, ${core_count:-?} instances counted above"
 fi
 if [[ -n ${SYN_UNITS:-} ]]; then
