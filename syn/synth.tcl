@@ -113,11 +113,8 @@ set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_$vt"
 puts $constr "set_load 3.898"
 close $constr
-# ABC maps to the period less the 15% kept for wires, because it stops improving a path once
-# the path meets its delay target. Slack is still reported against the full period.
-set abc_delay [expr {$period - ($period * 15 + 99) / 100}]
 abc -script $flow_home/scripts/abc_speed.script {*}$lib_args {*}$dont_use_args \
-  -constr $out/abc.constr -D $abc_delay
+  -constr $out/abc.constr -D $period
 
 splitnets
 opt_clean -purge
