@@ -436,8 +436,11 @@ multiplexer    eager   16     22 min     slices of up to about five groups, and
                                          slices back to back
 =============  ======  =====  =========  ===============================================
 
-Runtimes are from one ``make formal`` on a heavily loaded shared machine,
-with two proofs running at a time (``FORMAL_JOBS``). The whole run took 22
+In ``.ci/run`` on an eight-core machine, beside the other CI steps, the four
+runs took 59 s, 694 s, 28 s and 966 s in the order of the table, and the whole
+``make formal`` about 16 minutes. The runtimes in the table are from one
+``make formal`` on a heavily loaded shared machine, with two proofs running at
+a time (``FORMAL_JOBS``). The whole run took 22
 minutes there, over the ten minutes we aim for, and the multiplexer's eager
 run spent 10 of its 22 minutes on its last step. Each proof fails after
 ``FORMAL_TIMEOUT`` seconds (2,400 by default).
@@ -492,11 +495,9 @@ to folders of its own (``tb-cov``, ``unit-cov``).
   ``dv/cov/cover_points.txt`` is never hit, when a test fails, or when an
   exclusion no longer matches the text of its line.
 
-With ``JOBS=2`` on a shared machine whose load average stayed near 30 on
-eight cores, ``make coverage`` took 36 minutes from a clean build folder and
-31 minutes of CPU time. The harness build alone took 15 of those minutes. On
-two free cores the CPU time comes to about 16 to 18 minutes, but we have not
-measured it there, so the 25-minute budget is not shown to hold.
+``make coverage`` took 956 s (16 minutes) with two jobs in a ``.ci/run`` on an
+eight-core machine shared with the other CI steps. On a machine loaded to
+an average near 30 it took 36 minutes.
 
 Exclusions
 ~~~~~~~~~~
@@ -531,29 +532,29 @@ File                    Lines               Branches
 ``udc_cfg_regs.sv``     211/211 (100.0%)    18/18 (100.0%)
 ``udc_ec.sv``           167/167 (100.0%)    44/44 (100.0%)
 ``udc_ec_packer.sv``    84/84 (100.0%)      23/23 (100.0%)
-``udc_ich.sv``          255/255 (100.0%)    76/76 (100.0%)
+``udc_ich.sv``          291/291 (100.0%)    84/84 (100.0%)
 ``udc_ife.sv``          70/70 (100.0%)      38/38 (100.0%)
 ``udc_ife_csc.sv``      44/44 (100.0%)      12/12 (100.0%)
 ``udc_ife_deal.sv``     162/162 (100.0%)    62/62 (100.0%)
 ``udc_lbuf.sv``         70/70 (100.0%)      24/24 (100.0%)
 ``udc_lbuf_lane.sv``    132/132 (100.0%)    46/46 (100.0%)
-``udc_pkt.sv``          201/201 (100.0%)    58/58 (100.0%)
+``udc_pkt.sv``          227/227 (100.0%)    60/60 (100.0%)
 ``udc_pred_bp.sv``      167/167 (100.0%)    40/40 (100.0%)
-``udc_pred_front.sv``   209/209 (100.0%)    34/34 (100.0%)
+``udc_pred_front.sv``   214/214 (100.0%)    34/34 (100.0%)
 ``udc_pred_loop.sv``    233/233 (100.0%)    50/50 (100.0%)
 ``udc_ram_1r1w.sv``     6/6 (100.0%)        4/4 (100.0%)
 ``udc_ram_sp.sv``       6/6 (100.0%)        4/4 (100.0%)
 ``udc_rate_seq.sv``     42/42 (100.0%)      11/11 (100.0%)
 ``udc_rbuf.sv``         71/71 (100.0%)      14/14 (100.0%)
-``udc_rbuf_sched.sv``   169/169 (100.0%)    42/42 (100.0%)
-``udc_rbuf_store.sv``   194/200 (97.0%)     62/64 (96.9%)
+``udc_rbuf_sched.sv``   185/185 (100.0%)    44/44 (100.0%)
+``udc_rbuf_store.sv``   215/221 (97.3%)     68/70 (97.1%)
 ``udc_rc.sv``           249/254 (98.0%)     111/112 (99.1%)
-``udc_rc_set.sv``       102/102 (100.0%)    18/18 (100.0%)
+``udc_rc_set.sv``       109/109 (100.0%)    20/20 (100.0%)
 ``udc_rst_sync.sv``     5/5 (100.0%)        2/2 (100.0%)
-``udc_smux.sv``         184/184 (100.0%)    72/72 (100.0%)
-``udc_smux_fifo.sv``    63/63 (100.0%)      26/26 (100.0%)
-``udc_stat.sv``         111/111 (100.0%)    32/32 (100.0%)
-Total                   3563/3574 (99.7%)   1027/1030 (99.7%)
+``udc_smux.sv``         187/187 (100.0%)    76/76 (100.0%)
+``udc_smux_fifo.sv``    81/81 (100.0%)      28/28 (100.0%)
+``udc_stat.sv``         113/113 (100.0%)    30/30 (100.0%)
+Total                   3697/3708 (99.7%)   1051/1054 (99.7%)
 ======================  ==================  ==================
 
 Cover points
