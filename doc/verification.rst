@@ -362,18 +362,18 @@ It accumulates ``C(n)`` from the sizes and the design's stuffing and checks
 it against ``R(n)``, ``E(n)`` and ``R(n - K)`` taken from the set's
 constants:
 
-=======================  ======================================  ===============
-Property                 Claim                                   Checker form
-=======================  ======================================  ===============
-``fill_below_rate_p``    ``C(n) <= R(n) + J x rq``               ``cap_bound_a``
-``fill_below_room_p``    ``C(n) <= E(n)``, so ``C(Ns - 1) <=     ``cap_bound_a``,
-                         SB - X``                                ``slice_budget_a``
-``fill_above_removal_p`` ``C(n) >= R(n - K)``                    ``removal_bound_a``
-``stuff_exact_p``        ``C(n) = max(C(n - 1) + S(n),           ``stuff_exact_a``
-                         R(n - K))``
-``no_overflow_p``        ``rc_stat_overflow`` never set          ``no_overflow_a``
-``qp_range_p``           ``QP(n) <= QPmax``                      ``qp_range_a``
-=======================  ======================================  ===============
+========================  ======================================  ===================
+Property                  Claim                                   Checker form
+========================  ======================================  ===================
+``fill_below_rate_p``     ``C(n) <= R(n) + J x rq``               ``cap_bound_a``
+``fill_below_room_p``     ``C(n) <= E(n)``, so ``C(Ns - 1) <=     ``cap_bound_a``,
+                          SB - X``                                ``slice_budget_a``
+``fill_above_removal_p``  ``C(n) >= R(n - K)``                    ``removal_bound_a``
+``stuff_exact_p``         ``C(n) = max(C(n - 1) + S(n),           ``stuff_exact_a``
+                          R(n - K))``
+``no_overflow_p``         ``rc_stat_overflow`` never set          ``no_overflow_a``
+``qp_range_p``            ``QP(n) <= QPmax``                      ``qp_range_a``
+========================  ======================================  ===================
 
 Substream multiplexer
 ~~~~~~~~~~~~~~~~~~~~~
@@ -472,6 +472,7 @@ We planted faults in copies of the units, never in ``rtl/``:
   asks for one word too many whenever a substream's need is a whole number of
   words. In simulation ``mux_order_a`` failed in all nine scenarios of
   ``unit/smux``.
+
 Coverage
 --------
 
