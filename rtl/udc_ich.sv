@@ -56,25 +56,6 @@ module udc_ich
     return therm;
   endfunction
 
-  // Smallest QP that keeps every component within its bound. QP q fails when the needed
-  // shift of some component exceeds udc_shift at q, and failing QPs form a run from 0.
-  function automatic logic [QpW-1:0] least_qp(input logic [NumComp-1:0][NeedW-1:0] need,
-                                              input logic [NumComp-1:0] wide);
-    logic [NumQp-1:0] fail;
-    logic [  QpW-1:0] least;
-    for (int q = 0; q < NumQp; q++) begin
-      fail[q] = 1'b0;
-      for (int c = 0; c < NumComp; c++) begin
-        fail[q] = fail[q] || need[c][udc_shift(QpW'(q), c, wide[c])];
-      end
-    end
-    least = (&fail) ? QpNever : '0;
-    for (int q = 1; q < NumQp; q++) begin
-      least = least | ((fail[q-1] && !fail[q]) ? QpW'(q) : '0);
-    end
-    return least;
-  endfunction
-
   // An entry is accepted at qp when no component needs more shift than udc_shift gives.
   function automatic logic accepts(input logic [NumComp-1:0][NeedW-1:0] need,
                                    input logic [NumComp-1:0] wide, input logic [QpW-1:0] qp);
@@ -84,6 +65,21 @@ module udc_ich
       fail = fail || need[c][udc_shift(qp, c, wide[c])];
     end
     return !fail;
+  endfunction
+
+  // Smallest QP that keeps every component within its bound. Failing QPs form a run from 0.
+  function automatic logic [QpW-1:0] least_qp(input logic [NumComp-1:0][NeedW-1:0] need,
+                                              input logic [NumComp-1:0] wide);
+    logic [NumQp-1:0] fail;
+    logic [  QpW-1:0] least;
+    for (int q = 0; q < NumQp; q++) begin
+      fail[q] = !accepts(need, wide, QpW'(q));
+    end
+    least = (&fail) ? QpNever : '0;
+    for (int q = 1; q < NumQp; q++) begin
+      least = least | ((fail[q-1] && !fail[q]) ? QpW'(q) : '0);
+    end
+    return least;
   endfunction
 
   // Luma never passes InSampleW bits, so its top bit is dropped wherever a colour enters
@@ -119,19 +115,30 @@ module udc_ich
   // SET REGISTERS
   // A set is written CfgSettleCycles or more before its first group arrives, so what the
   // lookup needs from it is registered and no path runs from cfg_sets into the comparators.
+  // They load only on a change, so their flops can be gated.
+  logic [1:0][NumComp-1:0] set_wide_d;
   logic [1:0][NumComp-1:0] set_wide_q;
+  logic [1:0]              set_enable_d;
   logic [1:0]              set_enable_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      set_wide_q   <= '0;
-      set_enable_q <= '0;
-    end else begin
-      for (int set = 0; set < 2; set++) begin
-        set_enable_q[set] <= cfg_sets[set].ich_en && (cfg_sets[set].chroma == Chroma444);
-        for (int c = 0; c < NumComp; c++) begin
-          set_wide_q[set][c] <= (c != 0) && !cfg_sets[set].ycbcr;
-        end
+  always_comb begin
+    for (int set = 0; set < 2; set++) begin
+      set_enable_d[set] = cfg_sets[set].ich_en && (cfg_sets[set].chroma == Chroma444);
+      for (int c = 0; c < NumComp; c++) begin
+        set_wide_d[set][c] = (c != 0) && !cfg_sets[set].ycbcr;
+      end
+    end
+  end
+
+  for (genvar set = 0; set < 2; set++) begin : gen_set
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        set_wide_q[set]   <= '0;
+        set_enable_q[set] <= 1'b0;
+      end else if ((set_wide_q[set] != set_wide_d[set]) ||
+                   (set_enable_q[set] != set_enable_d[set])) begin
+        set_wide_q[set]   <= set_wide_d[set];
+        set_enable_q[set] <= set_enable_d[set];
       end
     end
   end

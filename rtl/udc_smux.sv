@@ -59,7 +59,6 @@ module udc_smux
   logic [NumSubstreams-1:0][ WindowW-1:0]               fifo_avail;
   logic [NumSubstreams-1:0]                             fifo_last_valid;
   logic [NumSubstreams-1:0][FifoPtrW-1:0]               fifo_last_offset;
-  logic [NumSubstreams-1:0][   Lanes-1:0][MuxWordW-1:0] fifo_head;
   logic [NumSubstreams-1:0][   Lanes-1:0][MuxWordW-1:0] fifo_popped;
 
   for (genvar sub = 0; sub < NumSubstreams; sub++) begin : gen_fifo
@@ -77,7 +76,6 @@ module udc_smux
         .avail       (fifo_avail[sub]),
         .last_valid  (fifo_last_valid[sub]),
         .last_offset (fifo_last_offset[sub]),
-        .head_words  (fifo_head[sub]),
         .popped_words(fifo_popped[sub])
     );
   end
@@ -576,9 +574,8 @@ module udc_smux
   assign smux_rbuf_words      = out_words_q;
 
   // UNUSED
-  // The FIFO fill is read by the bound checker only, and the lanes take the
-  // popped words instead of the FIFO heads.
+  // The FIFO fill is read by the bound checker only.
   logic unused_signals;
-  assign unused_signals = ^{cfg_sets, ec_smux_len.tag, fifo_fill, fifo_head};
+  assign unused_signals = ^{cfg_sets, ec_smux_len.tag, fifo_fill};
 
 endmodule

@@ -20,7 +20,6 @@ module udc_smux_fifo
     output logic [WindowW-1:0]               avail,
     output logic                             last_valid,
     output logic [   PtrW-1:0]               last_offset,
-    output logic [  Lanes-1:0][MuxWordW-1:0] head_words,
     output logic [  Lanes-1:0][MuxWordW-1:0] popped_words
 );
 
@@ -224,8 +223,6 @@ module udc_smux_fifo
       rd_ptr_q    <= rd_ptr_q + PtrW'(pop_count);
     end
   end
-
-  assign head_words = window_read(window_q, window_rd_q[WindowSlotW-1:0]);
 
   // POPPED WORDS
   // A fetch lands only behind the words in the window, so the words of a pop
