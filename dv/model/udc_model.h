@@ -450,6 +450,7 @@ struct GroupTrace {
   int R = 0;
   int R_K = 0;
   int F = 0;
+  RcDetail rc;                                // table index and QP before the guard
   std::array<std::array<int, kGroupPix>, kNumComp> rec{};
   std::array<std::array<int, kGroupPix>, kNumComp> src{};  // encoder only
   long end_bit = 0;   // stream bits up to the end of the last mux word holding the group
@@ -543,7 +544,7 @@ struct CheckReport {
 CheckReport check_encode(const Config& cfg, const EncodeResult& enc, const Picture& src);
 CheckReport compare_decode(const EncodeResult& enc, const DecodeResult& dec);
 
-void write_trace_csv(const std::string& path, const std::vector<SliceResult>& slices);
+void write_trace_csv(const std::string& path, const std::vector<SliceResult>& slices, bool with_source = false);
 std::string derived_text(const Config& cfg, const Derived& drv);
 
 }  // namespace udc

@@ -360,7 +360,7 @@ CheckReport compare_decode(const EncodeResult& enc, const DecodeResult& dec) {
 }
 
 // TRACE FILE
-void write_trace_csv(const std::string& path, const std::vector<SliceResult>& slices) {
+void write_trace_csv(const std::string& path, const std::vector<SliceResult>& slices, bool with_source) {
   FILE* f = std::fopen(path.c_str(), "w");
   if (!f) return;
   std::fprintf(f,
@@ -371,7 +371,11 @@ void write_trace_csv(const std::string& path, const std::vector<SliceResult>& sl
   for (int c = 0; c < kNumComp; ++c) std::fprintf(f, ",rsize%d", c);
   for (int c = 0; c < kNumComp; ++c)
     for (int j = 0; j < kGroupPix; ++j) std::fprintf(f, ",q%d_%d", c, j);
-  std::fprintf(f, ",end_bit,due_slot\n");
+  std::fprintf(f, ",end_bit,due_slot,F_prev,idx,q_table,q_line,q_flat,guard_y");
+  if (with_source)
+    for (int c = 0; c < kNumComp; ++c)
+      for (int j = 0; j < kGroupPix; ++j) std::fprintf(f, ",src%d_%d", c, j);
+  std::fprintf(f, "\n");
   for (const SliceResult& slice : slices) {
     for (const GroupTrace& t : slice.groups) {
       std::fprintf(f, "%d,%d,%d,%d,%d,%d,%d,%s,%d,%d,%d%d%d", t.tag.col, t.tag.row, t.tag.line, t.tag.group,
@@ -387,7 +391,12 @@ void write_trace_csv(const std::string& path, const std::vector<SliceResult>& sl
       for (int v : t.rsize) std::fprintf(f, ",%d", v);
       for (int c = 0; c < kNumComp; ++c)
         for (int j = 0; j < kGroupPix; ++j) std::fprintf(f, ",%d", t.q[c][j]);
-      std::fprintf(f, ",%ld,%d\n", t.end_bit, t.due_slot);
+      std::fprintf(f, ",%ld,%d,%d,%d,%d,%d,%d,%d", t.end_bit, t.due_slot, t.rc.F_prev, t.rc.idx, t.rc.q1, t.rc.q2,
+                   t.rc.q3, t.rc.Y);
+      if (with_source)
+        for (int c = 0; c < kNumComp; ++c)
+          for (int j = 0; j < kGroupPix; ++j) std::fprintf(f, ",%d", t.src[c][j]);
+      std::fprintf(f, "\n");
     }
   }
   std::fclose(f);

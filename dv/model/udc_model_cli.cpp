@@ -26,6 +26,9 @@ use Cb (component 1) and odd lines Cr (component 2) of even pixels, and the
 last line of an odd line count uses both. Decoded frames use the same layout
 and leave chroma positions that carry no sample at 0. --coded writes the
 coded-space reconstruction (YCoCg-R with offsets for RGB) in the same layout.
+--trace writes one CSV row per group: QP with the rate controller's table
+index, table, first-line and flatness QPs and guard projection, mode, sizes,
+buffer state and reconstruction; an encoder trace adds the coded-space source.
 
 Configuration keys (interface register fields, reset values by default):
   pic_width pic_height slice_width slice_height m (sets pic_width = m x slice_width)
@@ -231,7 +234,7 @@ int run_encode(const Options& opt) {
     return 2;
   }
   write_file(opt.files[1], enc.stream);
-  if (!opt.trace.empty()) udc::write_trace_csv(opt.trace, enc.slices);
+  if (!opt.trace.empty()) udc::write_trace_csv(opt.trace, enc.slices, true);
   if (!opt.rec.empty()) write_raw(opt.rec, enc.out, opt.planar);
   if (!opt.coded.empty()) write_raw(opt.coded, coded_as_picture(enc.coded), opt.planar);
   std::cout << "bytes " << enc.stream.size() << " packets " << enc.packets.size() << " group_bits "

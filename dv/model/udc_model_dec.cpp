@@ -200,7 +200,8 @@ SliceResult decode_slice(const Config& cfg, const Derived& drv, const std::vecto
         std::array<size_t, kNumSubstreams> start{};
         for (int s = 0; s < kNumSubstreams; ++s) start[s] = rd[s].pos();
         in.flat = rd[0].get_bit() == 1;
-        in.qp = rc.request_qp(n, in.flat);
+        RcDetail detail;
+        in.qp = rc.request_qp(n, in.flat, &detail);
         GroupOut out = parse_group(fmt, drv, in, ctx.last_bp(), rd, start, res.fill_errors);
         const int stuff = rc.report_size(n, out.size);
         skip_zeros(rd[0], stuff, res.fill_errors);
@@ -214,6 +215,7 @@ SliceResult decode_slice(const Config& cfg, const Derived& drv, const std::vecto
         GroupTrace& tr = res.groups[n];
         tr.tag = ctx.make_tag(col, n);
         tr.qp = in.qp;
+        tr.rc = detail;
         tr.flat = in.flat;
         tr.mode = out.mode;
         tr.bp = out.bp;

@@ -98,7 +98,8 @@ SliceResult encode_slice(const Config& cfg, const Derived& drv, const CodedPictu
         for (int j = 0; j < kGroupPix; ++j) in.unit[c].src[j] = src[l][c][layout.unit[c].start + j];
       }
       in.flat = flatness(fmt, cfg.flat_threshold, in);
-      in.qp = rc.request_qp(n, in.flat);
+      RcDetail detail;
+      in.qp = rc.request_qp(n, in.flat, &detail);
       if (drv.bp_on) in.bp = bp_decide(make_bp_input(fmt, src, ctx, cfg.slice_width, l, k), drv.read);
 
       const GroupOut out = code_group(fmt, in);
@@ -111,6 +112,7 @@ SliceResult encode_slice(const Config& cfg, const Derived& drv, const CodedPictu
       GroupTrace& tr = res.groups[n];
       tr.tag = ctx.make_tag(col, n);
       tr.qp = in.qp;
+      tr.rc = detail;
       tr.flat = in.flat;
       tr.mode = out.mode;
       tr.bp = out.bp;
