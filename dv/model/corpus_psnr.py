@@ -62,7 +62,7 @@ def write_planar(path, picture, width, height, bpc, yuv):
         if bpc > 8:
             out += array.array("H", samples).tobytes()
         else:
-            out += bytes(samples)
+            out += array.array("B", samples).tobytes()
     with open(path, "wb") as f:
         f.write(out)
 
