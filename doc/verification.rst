@@ -625,6 +625,5 @@ Not run yet
   ``cfg_validation`` only.
 * The 4:2:2 and 4:2:0 PSNR figures and the 8- and 12-bit 4:4:4 figures are
   printed without a target. ``corpus_depths`` codes the 8- and 12-bit corpus
-  with the reset QP table, ``corpus_depths_tables`` with the table moved by
-  two QP per bit of depth (and ``FLAT_QP`` 6 at 12 bits), so that the two can
-  be compared.
+  with the reset QP table and ``corpus_depths_tables`` with the tables
+  proposed for those depths, so that the two can be compared.
