@@ -221,6 +221,23 @@ Register           Bits    Field                  Reset   Meaning
 threshold fractions, 0 to 14: 16, 32, 48, 64, 80, 96, 112, 128, 144, 160,
 176, 192, 208, 224, 240. Table entries above ``QPmax`` act as ``QPmax``.
 
+The reset table and ``FLAT_QP`` suit 10-bit input. A QP is an absolute step
+size, so one QP is four times as coarse a share of the range at 8 bits as at
+10, and a quarter as coarse at 12. We recommend these values for the other
+depths, measured by ``corpus_depths_tables`` (``make test``) against the reset
+values in ``corpus_depths``:
+
+=====  ====================================================  ============
+Depth  QP table, entries 0 to 15                             ``FLAT_QP``
+=====  ====================================================  ============
+8      0, 0, 0, 0, 0, 1, 2, 3, 4, 5, 6, 6, 8, 9, 10, 12      2
+10     reset values                                          2
+12     0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 13, 14, 16, 18, 20  4
+=====  ====================================================  ============
+
+The register header gives the register words as ``UDC_QP_TABLE*_BPC8``,
+``UDC_QP_TABLE*_BPC12`` and ``UDC_RC_CTRL_BPC12``.
+
 The derived registers hold the values of the last finished derivation. They
 are defined only when that derivation ended valid (``CODE`` 0); after a
 failure they can hold partial values. ``QP_HIST``, ``FRAME_BYTES``, ``FRAME_BITS`` and ``FRAME_STUFF`` hold

@@ -180,6 +180,17 @@
 #define UDC_QP_TABLE2_RESET          0x0A0A0908u
 #define UDC_QP_TABLE3_RESET          0x100E0D0Cu
 
+/* Recommended QP tables for 8- and 12-bit input; the reset table suits 10 bits */
+#define UDC_QP_TABLE0_BPC8           0x00000000u
+#define UDC_QP_TABLE1_BPC8           0x03020100u
+#define UDC_QP_TABLE2_BPC8           0x06060504u
+#define UDC_QP_TABLE3_BPC8           0x0C0A0908u
+#define UDC_QP_TABLE0_BPC12          0x03020100u
+#define UDC_QP_TABLE1_BPC12          0x07060504u
+#define UDC_QP_TABLE2_BPC12          0x0D0C0A08u
+#define UDC_QP_TABLE3_BPC12          0x1412100Eu
+#define UDC_RC_CTRL_BPC12            0x00020404u
+
 /* THRESH0-3: fraction 4n + j in bits 8j + 7 to 8j, THRESH3 bits 31:24 reserved */
 #define UDC_THRESH_FRAC_SHIFT(j)     (8u * (uint32_t)(j))
 #define UDC_THRESH_FRAC_MASK(j)      (0xFFu << UDC_THRESH_FRAC_SHIFT(j))
