@@ -238,6 +238,7 @@ struct Parser {
       if (kv.count("allow")) run().irq_allowed |= irq_bits(kv["allow"]);
       if (kv.count("stall")) run().expect_stall = to_int(kv["stall"]);
       if (kv.count("fullness")) run().expect_fullness = to_int(kv["fullness"]);
+      if (kv.count("qp_share")) run().expect_qp_share = to_int(kv["qp_share"]);
       if (kv.count("join")) {
         run().expect_join = to_int(kv["join"]);
         run().measure_joins = true;

@@ -68,6 +68,7 @@ struct RunSpec {
   long expect_stall = -1;    // stall cycles the run must show
   int expect_fullness = 0;   // percent of the headroom every flat-to-busy slice must reach
   int expect_join = 0;       // a core must write the next frame's first group this many cycles after the last
+  int expect_qp_share = 0;   // percent of the table's groups that must sit at the QP level
   int commit_poll_gap = 0;
 };
 

@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <fstream>
 #include <functional>
+#include <iomanip>
 #include <limits>
 #include <map>
 #include <random>
@@ -491,6 +492,7 @@ void Runner::finish() {
   if (run_.watch_underflow) rep_.underflow_cycle = env_.irq_first_cycle();
   if (run_.measure_joins) report_joins();
   if (run_.check_qp_level) check_qp_level(expected);
+  else if (run_.expect_qp_share > 0) rep_.fail("qp_share is set without check qp_level");
   rep_.stall_cycles = env_.stall_cycles();
   if (run_.expect_stall >= 0 && rep_.stall_cycles != run_.expect_stall)
     rep_.fail("input stalled for " + std::to_string(rep_.stall_cycles) + " cycles, expected " +
@@ -622,9 +624,11 @@ void Runner::check_qp_level(const std::vector<ExpectedFrame>& expected) {
         else ++above;
       }
     }
+    const double share = set_by_table ? 100.0 * static_cast<double>(at) / static_cast<double>(set_by_table) : 0.0;
     std::ostringstream os;
-    os << tag << "QP level " << level << ": " << at << " of " << set_by_table
-       << " groups set by the table are at the level, " << below << " below, " << above << " above";
+    os << tag << "QP level " << level << ": " << at << " of " << set_by_table << " groups set by the table ("
+       << std::fixed << std::setprecision(1) << share << "%) are at the level, " << below << " below, " << above
+       << " above";
     if (i + 1 == expected.size()) {
       long hist_below = 0;
       long model_below = 0;
@@ -646,6 +650,8 @@ void Runner::check_qp_level(const std::vector<ExpectedFrame>& expected) {
     rep_.note(os.str());
     if (set_by_table == 0 || at == 0 || below > 0)
       rep_.fail(os.str() + ": the point does not reach its QP level");
+    if (run_.expect_qp_share > 0 && share < run_.expect_qp_share)
+      rep_.fail(os.str() + ": the share is below the required " + std::to_string(run_.expect_qp_share) + "%");
   }
 }
 
