@@ -13,12 +13,14 @@ namespace {
 constexpr int kIdleSlotCycles = 3;
 constexpr int kOfferDelay = 20;  // loop exit to the slot's bytes in rbuf_pkt_count
 constexpr int kFrameStartStall = 1500;  // link stall from each later frame's first group
+constexpr int kHoldSpread = 32;         // cycles over which a link hold is released
+constexpr int kHoldLead = 6;            // groups before a slice end that open the release of a one-slice hold
 
 // SCENARIOS
 // Group lengths and substream bits come from the model encoder's slices, or are drawn
 // with the model's rate controller so that every slice keeps its budget.
-enum class Source { Model, Random, Min, Max };
-enum class Link { Ready, Random, Stalls, FrameStart };
+enum class Source { Model, Random, Min, Max, Tail };
+enum class Link { Ready, Random, Stalls, FrameStart, SliceHold };
 
 struct FrameSpec {
   int set;
@@ -131,6 +133,32 @@ std::vector<Scenario> scenarios() {
                   5,
                   50,
                   0});
+  // Every group is at the padded minimum except the first half of those whose steps wait for
+  // the slice end, which take Smax. Their large steps drain slower than the step queue fills,
+  // so the small steps behind them are popped two at a time with more queued.
+  list.push_back({"mux_tail_pairs",
+                  {{0, make_config(100, 12, 192, false, 8, 2), Source::Tail, Content::Natural},
+                   {1, make_config(32, 12, 192, true, 8, 4), Source::Tail, Content::Natural},
+                   {0, make_config(1024, 12, 192, false, 8, 1), Source::Tail, Content::Natural}},
+                  Link::Ready,
+                  5,
+                  50,
+                  0});
+  // Short slices under a link held across one or two slice ends: a slice record written in
+  // the cycle the fetch finishes the slice one or two ahead of it.
+  list.push_back({"mux_record_race",
+                  {{0, make_config(16, 8, 137, false, 8, 64), Source::Random, Content::Natural},
+                   {1, make_config(20, 10, 160, true, 8, 64), Source::Random, Content::Natural},
+                   {0, make_config(16, 8, 192, false, 8, 64), Source::Max, Content::Natural},
+                   {1, make_config(16, 12, 192, false, 8, 64), Source::Min, Content::Natural},
+                   {0, make_config(24, 10, 128, false, 8, 64), Source::Random, Content::Natural},
+                   {1, make_config(16, 10, 160, true, 8, 64), Source::Random, Content::Natural},
+                   {0, make_config(20, 8, 137, false, 8, 64), Source::Max, Content::Natural},
+                   {1, make_config(16, 8, 128, false, 8, 64), Source::Random, Content::Natural}},
+                  Link::SliceHold,
+                  5,
+                  50,
+                  20});
   return list;
 }
 
@@ -190,6 +218,8 @@ class MuxTest {
   void check_offer(uint64_t cycle);
   long due_backlog(uint64_t cycle) const;
   void check_stop(uint64_t cycle, bool underflow);
+  void slice_closed();
+  void hold_release(uint64_t cycle, int slice, int n);
 
   const Scenario& sc_;
   Args args_;
@@ -219,6 +249,11 @@ class MuxTest {
   long underflows_ = 0;
   long stall_cycles_ = 0;
   int stall_left_ = 0;
+  long closed_slices_ = 0;  // slices whose last lengths went to the mux
+  long hold_start_ = -1;  // slice whose last lengths started the hold
+  long hold_release_slice_ = -1;
+  uint64_t hold_until_ = 0;
+  bool holding_ = false;
 
   // drain schedule of the specification
   std::vector<std::vector<uint64_t>> slot_cycles_;  // per slice
@@ -410,6 +445,11 @@ void MuxTest::random_slices(size_t f) {
       switch (spec.source) {
         case Source::Min: extra = 0; break;
         case Source::Max: extra = spare; break;
+        case Source::Tail: {
+          const int tail_start = drv.Ns - drv.M - 1;
+          extra = n >= tail_start && n < tail_start + (drv.M + 1) / 2 ? spare : 0;
+          break;
+        }
         default: extra = static_cast<int>(rng_() % (spare + 1)); break;
       }
       len = floor_len;
@@ -567,6 +607,14 @@ void MuxTest::take_bytes(uint64_t cycle) {
         ++stall_cycles_;
       }
       break;
+    case Link::SliceHold:
+      // a stopped input would never end the slice the hold waits for
+      if (holding_ && (cycle >= hold_until_ || top_->rbuf_ife_stop)) holding_ = false;
+      if (holding_) {
+        take = 0;
+        ++stall_cycles_;
+      }
+      break;
     case Link::Stalls:
       if (stall_left_ == 0 && rng_() % 400 == 0) stall_left_ = 100 + static_cast<int>(rng_() % 2500);
       if (stall_left_ > 0) {
@@ -599,6 +647,27 @@ void MuxTest::take_bytes(uint64_t cycle) {
                         byte_stream_[byte_pos_], "byte");
     ++byte_pos_;
   }
+}
+
+// The link holds from the last lengths of one slice until a drawn cycle near the end of
+// the next slice or the one after it, so the fetch is one or two slices behind the mux and
+// finishes its slice close to the cycle the mux ends a later one. After a hold across one
+// slice end the fetch needs more cycles to finish, so its release is drawn earlier.
+void MuxTest::slice_closed() {
+  const long slice = closed_slices_++;
+  if (sc_.link != Link::SliceHold || holding_ || slice % 3 != 0) return;
+  // a set is rewritten only after its frame has left, so a hold stays inside its frame
+  if (slice + 2 >= static_cast<long>(slices_.size()) || slices_[slice + 2].frame != slices_[slice].frame) return;
+  holding_ = true;
+  hold_until_ = UINT64_MAX;
+  hold_start_ = slice;
+  hold_release_slice_ = slice + 1 + static_cast<long>(rng_() % 2);
+}
+
+void MuxTest::hold_release(uint64_t cycle, int slice, int n) {
+  if (!holding_ || slice != hold_release_slice_ || hold_until_ != UINT64_MAX) return;
+  const int lead = slice == hold_start_ + 1 ? kHoldLead : 0;
+  if (n == static_cast<int>(slices_[slice].len.size()) - 1 - lead) hold_until_ = cycle + rng_() % kHoldSpread;
 }
 
 // RUN
@@ -682,6 +751,7 @@ int MuxTest::run() {
     if (issue) {
       const Tag& tag = slice->tags[groups_[next].second];
       count_slot(cycle, groups_[next].first);
+      hold_release(cycle, groups_[next].first, groups_[next].second);
       if (tag.group.slice_last) finished_ = groups_[next].first + 1;
       if (sc_.link == Link::FrameStart && tag.frame_first && slice->frame > 0) stall_left_ = kFrameStartStall;
       top_->pred_rbuf_slot_valid = 1;
@@ -717,6 +787,7 @@ int MuxTest::run() {
       to_port(top_->ec_smux_words, words);
       top_->ec_smux_word_last = last;
       if (beat.len_valid) {
+        if (beat.tag.group.slice_last) slice_closed();
         top_->ec_smux_len_valid = 1;
         glen.set(glen_layout(), "tag", pack_tag(beat.tag));
         for (int k = 0; k < udc::kNumSubstreams; ++k) glen.set(glen_layout(), "len", beat.len[k], k);
