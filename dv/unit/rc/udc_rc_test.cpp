@@ -52,6 +52,12 @@ udc::Config permissive(udc::Config cfg) {
   return cfg;
 }
 
+udc::Config at_qp_max(udc::Config cfg) {
+  cfg.qp_table.fill(2 * (cfg.bpc - 1));
+  cfg.flat_qp = 2 * (cfg.bpc - 1);
+  return cfg;
+}
+
 std::vector<Scenario> scenarios() {
   std::vector<Scenario> list;
   list.push_back({"rc_l16",
@@ -128,6 +134,15 @@ std::vector<Scenario> scenarios() {
                    {0, with_chroma(make_config(28, 8, 160, true), udc::kChroma422), Sizes::Random, Content::Natural},
                    {1, with_chroma(make_config(40, 10, 128, true, 9, 1), udc::kChroma420), Sizes::Random,
                     Content::Natural}},
+                  30,
+                  10});
+  // Every group at QPmax codes below the rate, so the fill sits at R(n - K) and the pair's
+  // removal bound is the tightest head of the guard.
+  list.push_back({"rc_stuffed",
+                  {{0, at_qp_max(make_config(16, 8, 137, false)), Sizes::Model, Content::Natural},
+                   {1, at_qp_max(make_config(100, 10, 192, true, 8, 2)), Sizes::Random, Content::Natural},
+                   {0, at_qp_max(make_config(1024, 12, 160, false, 8, 1)), Sizes::Max, Content::Noise},
+                   {1, at_qp_max(make_config(20, 8, 128, false)), Sizes::Min, Content::Natural}},
                   30,
                   10});
   return list;
