@@ -80,7 +80,8 @@ Case                    Parameter and points
 ======================  =====================================================
 latency_sweep_content   content: flat, gradients, text, glyphs, periodic,
                         noise, test pattern
-latency_sweep_qp        QP level: table held at 0, at QPmax / 2, at QPmax
+latency_sweep_qp        QP level: table held at 0, at QPmax / 2, at QPmax,
+                        periodic frame
 latency_sweep_hits      history hits: flat, test pattern, text, glyphs, each
                         with at least one ICH group
 latency_sweep_mode      prediction mode: MAP (flat), BP (periodic), midpoint
@@ -92,14 +93,20 @@ The ``periodic`` frame repeats a hashed pattern at horizontal periods of 5, 9,
 13 and 17 pixels, one per 256-pixel band, so that BP wins over MAP.
 ``timeline_sweep`` keeps the same measurement with the tools off.
 
-Each point of ``latency_sweep_qp`` must also reach the QP level it is named
+Each point of ``latency_sweep_qp`` must also hold the QP level it is named
 for (``check qp_level``). A group that is not flat and not on a slice's first
 line takes its QP from the table, and the guard can only raise it. In the
-model's trace none of these groups may sit below the level and at least one
-must sit exactly at it, and the block's ``QP_HIST`` must hold the model's count
-at the level and below it. On the mixed frame the guard lifts most groups of
-the two lower tables: 188 of 3,825 stay at QP 0 and 503 at QP 9, while all
-3,825 stay at QPmax.
+model's trace none of these groups may sit below the level, at least half of
+them must sit exactly at it (``expect qp_share=50``), and the block's
+``QP_HIST`` must hold the model's count at the level and below it. Each point
+prints its share.
+
+The sweep codes the periodic frame, whose groups code well below the rate at
+QP 0 at 8 bpp and 10 bpc, so the guard seldom lifts them. In the model's
+trace 9,158 of the 10,200 groups that take their QP from the table stay at
+QP 0 (89.8%), and all of them stay at QP 9 and at QPmax. The mixed frame,
+which the sweep used before, kept only 5% of its groups at QP 0 and 13% at
+QP 9, so those points did not hold their parameter.
 
 Start hold after a framing error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -221,6 +228,31 @@ against the model's BP decision). The history and BP benches fail a run that
 never reached one of their listed cases (every index range, a hit at every QP,
 padded groups, two and three equal colours in a group; every vector from 3 to
 32, ties, equal BP and MAP costs, first lines and gating).
+
+Three scenarios are written for one internal case each. The ports do not
+show the case, so we confirmed the reach once on a copy of ``rtl/`` with a
+``$display`` at the case, seeds 1 to 4:
+
+====================  ==========================================  ===============
+Scenario              Case                                        Reached
+====================  ==========================================  ===============
+``mux_tail_pairs``    two steps popped in one cycle while the     7 to 9 times
+                      fourth comes from the step queue's array
+``mux_record_race``   a slice record written in the cycle the     1 (one ahead)
+                      fetch finishes the slice one or two ahead   and 3 or 4 (two
+                                                                  ahead) times
+``rc_stuffed``        the pair's rate as the strict minimum of    272 times
+                      ``head_min4``                               (seed 1)
+====================  ==========================================  ===============
+
+In ``mux_tail_pairs`` every group is at the padded minimum except the first
+half of those whose steps wait for the slice end, which take ``Smax`` at
+12 bpc. Their steps drain slower than the queue fills, so the small steps
+behind them leave two a cycle. ``mux_record_race`` runs 16- to 24-pixel
+slices and holds the link from one slice's last lengths to a drawn cycle near
+the end of the next slice or the one after it (the hold is dropped when the
+input is stopped). ``rc_stuffed`` sets every table entry and the flatness QP to
+``QPmax``, so groups code below the rate and the fill stays at ``R(n - K)``.
 
 Mutants
 -------
@@ -459,7 +491,8 @@ What the proofs do not cover
 * One set is proved. Other depths, formats, rates and column counts are
   checked in simulation only.
 
-We planted faults in copies of the units, never in ``rtl/``:
+The faults below are deliberate test bugs, which we planted in copies of the
+units, never in ``rtl/``:
 
 * Stuffing skipped when a group falls one bit short of ``R(n - K)``
   (``stuff_diff > 1`` in place of ``> 0``). The eager run, cut to depth 40,
@@ -471,7 +504,13 @@ We planted faults in copies of the units, never in ``rtl/``:
 * A step rounding its word count up with ``W`` in place of ``W - 1``, which
   asks for one word too many whenever a substream's need is a whole number of
   words. In simulation ``mux_order_a`` failed in all nine scenarios of
-  ``unit/smux``.
+  ``unit/smux`` that it then had.
+* The fourth step of the step queue read from the third step's bank (the two
+  banks swapped in the array path of ``sq_fourth``), which matters only when
+  two steps are popped in one cycle with at least four queued. The nine
+  earlier scenarios of ``unit/smux`` passed, because none of them reached that
+  case, and so did ``mux_record_race``. ``mux_tail_pairs`` failed
+  ``mux_order_a`` at cycle 984.
 
 Coverage
 --------
@@ -597,21 +636,35 @@ last slice row, which only the rate-controller bench reached before.
 It also reaches the kept window byte of the rate buffer whose source lies past
 the window's end, which no other test did. ``cov_narrow_slices_stall`` runs
 16-pixel slices under a link that takes half the beats. It was written for the
-record write in the table below and does not reach it.
+record write of the rate buffer store and does not reach it.
 
-The points below stay counted, because we could not show that they are
-unreachable:
+The unit scenario ``mux_record_race`` reaches that write. A slice record is
+written in the cycle in which the fetch finishes the slice one ahead of it
+once, and two ahead of it three times. The coverage build of ``unit/smux``
+alone (``COVERAGE=1 bash dv/run_tests.sh --only unit/smux``) counts
+``udc_rbuf_store.sv`` at 221/221 lines and 70/70 branches.
+
+The point below stays counted. Its arms are taken, but Verilator does not
+count them:
 
 ======================  ===================================================
 File                    Point and condition
 ======================  ===================================================
-``udc_rbuf_store.sv``   two ``if`` arms of the record registers, a slice
-                        record written in the cycle in which the fetch
-                        finishes the slice one (or two) ahead of it
-``udc_rc.sv``           two lines and one ``if`` arm of ``head_min4``, the
-                        room of the current group or the rate of the pair
-                        as the strict minimum of the four heads
+``udc_rc.sv``           the three arms of ``head_min4`` that end in
+                        ``return`` (two line points and one ``if`` arm),
+                        where the current group's rate, the current
+                        group's room or the pair's rate is the minimum of
+                        the four heads
 ======================  ===================================================
+
+Verilator 5.052 never counts an ``if`` arm of a function that ends in
+``return``, even when the arm is taken. A four-way minimum of the same form
+took each arm 20 times in a small test, and only the fall-through arm
+counted. With one result variable and a single ``return`` every arm counted
+20. A ``$display`` on a copy of ``rtl/`` showed that every scenario of
+``unit/rc`` takes the rate and room arms, and ``rc_stuffed`` also takes the
+pair's rate arm (see `Unit testbenches`_). The point can only be closed by
+writing ``head_min4`` with a single exit.
 
 Not run yet
 -----------
