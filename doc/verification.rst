@@ -572,7 +572,7 @@ File                    Lines               Branches
 ``udc_cfg_regs.sv``     211/211 (100.0%)    18/18 (100.0%)
 ``udc_ec.sv``           167/167 (100.0%)    44/44 (100.0%)
 ``udc_ec_packer.sv``    84/84 (100.0%)      23/23 (100.0%)
-``udc_ich.sv``          291/291 (100.0%)    84/84 (100.0%)
+``udc_ich.sv``          294/294 (100.0%)    84/84 (100.0%)
 ``udc_ife.sv``          70/70 (100.0%)      38/38 (100.0%)
 ``udc_ife_csc.sv``      44/44 (100.0%)      12/12 (100.0%)
 ``udc_ife_deal.sv``     162/162 (100.0%)    62/62 (100.0%)
@@ -587,14 +587,14 @@ File                    Lines               Branches
 ``udc_rate_seq.sv``     42/42 (100.0%)      11/11 (100.0%)
 ``udc_rbuf.sv``         71/71 (100.0%)      14/14 (100.0%)
 ``udc_rbuf_sched.sv``   185/185 (100.0%)    44/44 (100.0%)
-``udc_rbuf_store.sv``   215/221 (97.3%)     68/70 (97.1%)
+``udc_rbuf_store.sv``   221/221 (100.0%)    70/70 (100.0%)
 ``udc_rc.sv``           249/254 (98.0%)     111/112 (99.1%)
 ``udc_rc_set.sv``       109/109 (100.0%)    20/20 (100.0%)
 ``udc_rst_sync.sv``     5/5 (100.0%)        2/2 (100.0%)
 ``udc_smux.sv``         187/187 (100.0%)    76/76 (100.0%)
 ``udc_smux_fifo.sv``    81/81 (100.0%)      28/28 (100.0%)
 ``udc_stat.sv``         113/113 (100.0%)    30/30 (100.0%)
-Total                   3697/3708 (99.7%)   1051/1054 (99.7%)
+Total                   3706/3711 (99.9%)   1053/1054 (99.9%)
 ======================  ==================  ==================
 
 Cover points
@@ -610,11 +610,11 @@ The hits are the cycles in which a point held, over every run:
 ============================================  ======  ===========
 Group                                         Points  Fewest hits
 ============================================  ======  ===========
-corner cases of the test plan                 13      28
-modes (MAP, BP, BP repeat, midpoint, ICH)     5       2,320
+corner cases of the test plan                 13      42
+modes (MAP, BP, BP repeat, midpoint, ICH)     5       3,828
 status codes 0 to 9                           10      17
 formats by depth, and ICH with BP             13      2
-sticky events other than OVERFLOW             5       4
+sticky events other than OVERFLOW             5       9
 ============================================  ======  ===========
 
 The corner cases are the first group of a slice in every column, in the first
@@ -640,9 +640,8 @@ record write of the rate buffer store and does not reach it.
 
 The unit scenario ``mux_record_race`` reaches that write. A slice record is
 written in the cycle in which the fetch finishes the slice one ahead of it
-once, and two ahead of it three times. The coverage build of ``unit/smux``
-alone (``COVERAGE=1 bash dv/run_tests.sh --only unit/smux``) counts
-``udc_rbuf_store.sv`` at 221/221 lines and 70/70 branches.
+once, and two ahead of it three times, so ``make coverage`` counts every line
+and branch of ``udc_rbuf_store.sv``.
 
 The point below stays counted. Its arms are taken, but Verilator does not
 count them:

@@ -14,7 +14,7 @@ constexpr int kIdleSlotCycles = 3;
 constexpr int kOfferDelay = 20;  // loop exit to the slot's bytes in rbuf_pkt_count
 constexpr int kFrameStartStall = 1500;  // link stall from each later frame's first group
 constexpr int kHoldSpread = 32;         // cycles over which a link hold is released
-constexpr int kHoldLead = 6;            // groups before a slice end that open the release of a one-slice hold
+constexpr int kHoldLead = 6;            // release point of a one-slice hold, in groups before the slice end
 
 // SCENARIOS
 // Group lengths and substream bits come from the model encoder's slices, or are drawn
