@@ -561,8 +561,11 @@ Results
 ~~~~~~~
 
 The table gives the figures of ``make coverage`` on the current design, with
-the exclusions applied. Files without code (the package and the structural
-tops) have no points.
+the exclusions applied. The structural tops have no points, and neither have
+the packages. Verilator 5.052 writes no point for a function declared in a
+package (a two-arm function in a package gave none in a small test), so the
+functions of ``udc_pkg.sv``, ``udc_rc_pkg.sv`` and ``udc_ram_pkg.sv`` are not
+counted. They are exercised by the tests of the units that call them.
 
 ======================  ==================  ==================
 File                    Lines               Branches
