@@ -80,7 +80,8 @@ Case                    Parameter and points
 ======================  =====================================================
 latency_sweep_content   content: flat, gradients, text, glyphs, periodic,
                         noise, test pattern
-latency_sweep_qp        QP level: table held at 0, at QPmax / 2, at QPmax
+latency_sweep_qp        QP level: table held at 0, at QPmax / 2, at QPmax,
+                        periodic frame
 latency_sweep_hits      history hits: flat, test pattern, text, glyphs, each
                         with at least one ICH group
 latency_sweep_mode      prediction mode: MAP (flat), BP (periodic), midpoint
@@ -92,14 +93,20 @@ The ``periodic`` frame repeats a hashed pattern at horizontal periods of 5, 9,
 13 and 17 pixels, one per 256-pixel band, so that BP wins over MAP.
 ``timeline_sweep`` keeps the same measurement with the tools off.
 
-Each point of ``latency_sweep_qp`` must also reach the QP level it is named
+Each point of ``latency_sweep_qp`` must also hold the QP level it is named
 for (``check qp_level``). A group that is not flat and not on a slice's first
 line takes its QP from the table, and the guard can only raise it. In the
-model's trace none of these groups may sit below the level and at least one
-must sit exactly at it, and the block's ``QP_HIST`` must hold the model's count
-at the level and below it. On the mixed frame the guard lifts most groups of
-the two lower tables: 188 of 3,825 stay at QP 0 and 503 at QP 9, while all
-3,825 stay at QPmax.
+model's trace none of these groups may sit below the level, at least half of
+them must sit exactly at it (``expect qp_share=50``), and the block's
+``QP_HIST`` must hold the model's count at the level and below it. Each point
+prints its share.
+
+The sweep codes the periodic frame, whose groups code well below the rate at
+QP 0 at 8 bpp and 10 bpc, so the guard seldom lifts them. In the model's
+trace 9,158 of the 10,200 groups that take their QP from the table stay at
+QP 0 (89.8%), and all of them stay at QP 9 and at QPmax. The mixed frame,
+which the sweep used before, kept only 5% of its groups at QP 0 and 13% at
+QP 9, so those points did not hold their parameter.
 
 Start hold after a framing error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -221,6 +228,31 @@ against the model's BP decision). The history and BP benches fail a run that
 never reached one of their listed cases (every index range, a hit at every QP,
 padded groups, two and three equal colours in a group; every vector from 3 to
 32, ties, equal BP and MAP costs, first lines and gating).
+
+Three scenarios are written for one internal case each. The ports do not
+show the case, so we confirmed the reach once on a copy of ``rtl/`` with a
+``$display`` at the case, seeds 1 to 4:
+
+====================  ==========================================  ===============
+Scenario              Case                                        Reached
+====================  ==========================================  ===============
+``mux_tail_pairs``    two steps popped in one cycle while the     7 to 9 times
+                      fourth comes from the step queue's array
+``mux_record_race``   a slice record written in the cycle the     1 (one ahead)
+                      fetch finishes the slice one or two ahead   and 3 or 4 (two
+                                                                  ahead) times
+``rc_stuffed``        the pair's rate as the strict minimum of    272 times
+                      ``head_min4``                               (seed 1)
+====================  ==========================================  ===============
+
+In ``mux_tail_pairs`` every group is at the padded minimum except the first
+half of those whose steps wait for the slice end, which take ``Smax`` at
+12 bpc. Their steps drain slower than the queue fills, so the small steps
+behind them leave two a cycle. ``mux_record_race`` runs 16- to 24-pixel
+slices and holds the link from one slice's last lengths to a drawn cycle near
+the end of the next slice or the one after it (the hold is dropped when the
+input is stopped). ``rc_stuffed`` sets every table entry and the flatness QP to
+``QPmax``, so groups code below the rate and the fill stays at ``R(n - K)``.
 
 Mutants
 -------
@@ -459,7 +491,8 @@ What the proofs do not cover
 * One set is proved. Other depths, formats, rates and column counts are
   checked in simulation only.
 
-We planted faults in copies of the units, never in ``rtl/``:
+The faults below are deliberate test bugs, which we planted in copies of the
+units, never in ``rtl/``:
 
 * Stuffing skipped when a group falls one bit short of ``R(n - K)``
   (``stuff_diff > 1`` in place of ``> 0``). The eager run, cut to depth 40,
@@ -471,7 +504,13 @@ We planted faults in copies of the units, never in ``rtl/``:
 * A step rounding its word count up with ``W`` in place of ``W - 1``, which
   asks for one word too many whenever a substream's need is a whole number of
   words. In simulation ``mux_order_a`` failed in all nine scenarios of
-  ``unit/smux``.
+  ``unit/smux`` that it then had.
+* The fourth step of the step queue read from the third step's bank (the two
+  banks swapped in the array path of ``sq_fourth``), which matters only when
+  two steps are popped in one cycle with at least four queued. The nine
+  earlier scenarios of ``unit/smux`` passed, because none of them reached that
+  case, and so did ``mux_record_race``. ``mux_tail_pairs`` failed
+  ``mux_order_a`` at cycle 984.
 
 Coverage
 --------
@@ -522,8 +561,11 @@ Results
 ~~~~~~~
 
 The table gives the figures of ``make coverage`` on the current design, with
-the exclusions applied. Files without code (the package and the structural
-tops) have no points.
+the exclusions applied. The structural tops have no points, and neither have
+the packages. Verilator 5.052 writes no point for a function declared in a
+package (a two-arm function in a package gave none in a small test), so the
+functions of ``udc_pkg.sv``, ``udc_rc_pkg.sv`` and ``udc_ram_pkg.sv`` are not
+counted. They are exercised by the tests of the units that call them.
 
 ======================  ==================  ==================
 File                    Lines               Branches
@@ -533,7 +575,7 @@ File                    Lines               Branches
 ``udc_cfg_regs.sv``     211/211 (100.0%)    18/18 (100.0%)
 ``udc_ec.sv``           167/167 (100.0%)    44/44 (100.0%)
 ``udc_ec_packer.sv``    84/84 (100.0%)      23/23 (100.0%)
-``udc_ich.sv``          291/291 (100.0%)    84/84 (100.0%)
+``udc_ich.sv``          294/294 (100.0%)    84/84 (100.0%)
 ``udc_ife.sv``          70/70 (100.0%)      38/38 (100.0%)
 ``udc_ife_csc.sv``      44/44 (100.0%)      12/12 (100.0%)
 ``udc_ife_deal.sv``     162/162 (100.0%)    62/62 (100.0%)
@@ -548,14 +590,14 @@ File                    Lines               Branches
 ``udc_rate_seq.sv``     42/42 (100.0%)      11/11 (100.0%)
 ``udc_rbuf.sv``         71/71 (100.0%)      14/14 (100.0%)
 ``udc_rbuf_sched.sv``   185/185 (100.0%)    44/44 (100.0%)
-``udc_rbuf_store.sv``   215/221 (97.3%)     68/70 (97.1%)
+``udc_rbuf_store.sv``   221/221 (100.0%)    70/70 (100.0%)
 ``udc_rc.sv``           249/254 (98.0%)     111/112 (99.1%)
 ``udc_rc_set.sv``       109/109 (100.0%)    20/20 (100.0%)
 ``udc_rst_sync.sv``     5/5 (100.0%)        2/2 (100.0%)
 ``udc_smux.sv``         187/187 (100.0%)    76/76 (100.0%)
 ``udc_smux_fifo.sv``    81/81 (100.0%)      28/28 (100.0%)
 ``udc_stat.sv``         113/113 (100.0%)    30/30 (100.0%)
-Total                   3697/3708 (99.7%)   1051/1054 (99.7%)
+Total                   3706/3711 (99.9%)   1053/1054 (99.9%)
 ======================  ==================  ==================
 
 Cover points
@@ -571,11 +613,11 @@ The hits are the cycles in which a point held, over every run:
 ============================================  ======  ===========
 Group                                         Points  Fewest hits
 ============================================  ======  ===========
-corner cases of the test plan                 13      28
-modes (MAP, BP, BP repeat, midpoint, ICH)     5       2,320
+corner cases of the test plan                 13      42
+modes (MAP, BP, BP repeat, midpoint, ICH)     5       3,828
 status codes 0 to 9                           10      17
 formats by depth, and ICH with BP             13      2
-sticky events other than OVERFLOW             5       4
+sticky events other than OVERFLOW             5       9
 ============================================  ======  ===========
 
 The corner cases are the first group of a slice in every column, in the first
@@ -597,21 +639,34 @@ last slice row, which only the rate-controller bench reached before.
 It also reaches the kept window byte of the rate buffer whose source lies past
 the window's end, which no other test did. ``cov_narrow_slices_stall`` runs
 16-pixel slices under a link that takes half the beats. It was written for the
-record write in the table below and does not reach it.
+record write of the rate buffer store and does not reach it.
 
-The points below stay counted, because we could not show that they are
-unreachable:
+The unit scenario ``mux_record_race`` reaches that write. A slice record is
+written in the cycle in which the fetch finishes the slice one ahead of it
+once, and two ahead of it three times, so ``make coverage`` counts every line
+and branch of ``udc_rbuf_store.sv``.
+
+The point below stays counted. Its arms are taken, but Verilator does not
+count them:
 
 ======================  ===================================================
 File                    Point and condition
 ======================  ===================================================
-``udc_rbuf_store.sv``   two ``if`` arms of the record registers, a slice
-                        record written in the cycle in which the fetch
-                        finishes the slice one (or two) ahead of it
-``udc_rc.sv``           two lines and one ``if`` arm of ``head_min4``, the
-                        room of the current group or the rate of the pair
-                        as the strict minimum of the four heads
+``udc_rc.sv``           the three arms of ``head_min4`` that end in
+                        ``return`` (two line points and one ``if`` arm),
+                        where the current group's rate, the current
+                        group's room or the pair's rate is the minimum of
+                        the four heads
 ======================  ===================================================
+
+Verilator 5.052 never counts an ``if`` arm of a function that ends in
+``return``, even when the arm is taken. A four-way minimum of the same form
+took each arm 20 times in a small test, and only the fall-through arm
+counted. With one result variable and a single ``return`` every arm counted
+20. A ``$display`` on a copy of ``rtl/`` showed that every scenario of
+``unit/rc`` takes the rate and room arms, and ``rc_stuffed`` also takes the
+pair's rate arm (see `Unit testbenches`_). The point can only be closed by
+writing ``head_min4`` with a single exit.
 
 Not run yet
 -----------
