@@ -19,6 +19,7 @@ module udc_cfg
     output logic                               pslverr,
     // active sets
     output udc_cfg_sets_t                      cfg_sets,
+    output logic          [         1:0]       cfg_sets_load,
     output logic                               cfg_ife_start_ok,
     output logic                               cfg_ife_start_drop,
     output logic                               cfg_ife_set_id,
@@ -206,5 +207,11 @@ module udc_cfg
   assign cfg_ife_start_latency = ready_q.latency;
   assign cfg_pkt_frame_valid = frame_valid_q;
   assign cfg_pkt_frame_set = frame_set_q;
+
+  // SET LOAD STROBE
+  // Bit s is high in the cycle after set s is written, when cfg_sets[s] already holds it.
+  for (genvar s = 0; s < 2; s++) begin : g_load
+    assign cfg_sets_load[s] = frame_valid_q && (frame_set_q == 1'(s));
+  end
 
 endmodule

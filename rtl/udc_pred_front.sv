@@ -10,6 +10,7 @@ module udc_pred_front
     input  logic                                                      clk,
     input  logic                                                      rst_n,
     input  udc_cfg_sets_t                                             cfg_sets,
+    input  logic          [            1:0]                           cfg_sets_load,
     input  logic                                                      ife_pred_group_valid,
     input  udc_sgroup_t                                               ife_pred_group,
     input  logic                                                      lbuf_pred_above_valid,
@@ -82,7 +83,7 @@ module udc_pred_front
   // SET REGISTERS
   // A set is written CfgSettleCycles or more before its first group arrives, so what the
   // arrival stage derives from it is registered and no path runs from cfg_sets into flatness.
-  // The registers load only on a change, so their flops can be gated.
+  // The registers load on the set's load strobe.
   logic [1:0][NumComp-1:0][ThreshW-1:0] set_thresh_d;
   logic [1:0][NumComp-1:0][ThreshW-1:0] set_thresh_q;
   logic [1:0]                           set_is444_d;
@@ -104,8 +105,7 @@ module udc_pred_front
       if (!rst_n) begin
         set_thresh_q[set] <= '0;
         set_is444_q[set]  <= 1'b0;
-      end else if ((set_thresh_q[set] != set_thresh_d[set]) ||
-                   (set_is444_q[set] != set_is444_d[set])) begin
+      end else if (cfg_sets_load[set]) begin
         set_thresh_q[set] <= set_thresh_d[set];
         set_is444_q[set]  <= set_is444_d[set];
       end

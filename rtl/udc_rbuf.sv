@@ -5,6 +5,7 @@ module udc_rbuf
     input  logic                                       clk,
     input  logic                                       rst_n,
     input  udc_cfg_sets_t                              cfg_sets,
+    input  logic          [         1:0]               cfg_sets_load,
     input  logic          [         2:0]               smux_rbuf_count,
     input  logic          [         3:0][MuxWordW-1:0] smux_rbuf_words,
     input  logic                                       smux_rbuf_slice_last,
@@ -36,13 +37,14 @@ module udc_rbuf
   localparam int GroupBitsW = MaxSeW + 3;  // A x maxSe plus the rate
 
   // SCHEDULE
-  logic [   RecPtrW-1:0] rec_tail;
-  logic [   RecPtrW-1:0] rec_due;
-  logic [   RecPtrW-1:0] rec_write;
-  logic [   RecPtrW-1:0] rec_fetch;
-  logic                  write_set_id;
-  logic                  fetch_set_id;
-  logic [SliceBitsW-3:0] due_inc;
+  logic [   RecPtrW-1:0]            rec_tail;
+  logic [   RecPtrW-1:0]            rec_due;
+  logic [   RecPtrW-1:0]            rec_write;
+  logic [   RecPtrW-1:0]            rec_fetch;
+  logic                             write_set_id;
+  logic                             fetch_set_id;
+  logic [SliceBitsW-3:0]            due_inc;
+  logic [           1:0][FillW-1:0] set_slice_bytes;
 
   udc_rbuf_sched #(
       .RecDepth(RecDepth)
@@ -50,6 +52,7 @@ module udc_rbuf
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_sets            (cfg_sets),
+      .cfg_sets_load       (cfg_sets_load),
       .pred_rbuf_slot_valid(pred_rbuf_slot_valid),
       .pred_rbuf_slot_tag  (pred_rbuf_slot_tag),
       .write_rec           (rec_write[RecPtrW-2:0]),
@@ -58,7 +61,8 @@ module udc_rbuf
       .fetch_set_id        (fetch_set_id),
       .rec_tail            (rec_tail),
       .rec_due             (rec_due),
-      .due_inc             (due_inc)
+      .due_inc             (due_inc),
+      .set_slice_bytes     (set_slice_bytes)
   );
 
   // STORAGE
@@ -72,12 +76,12 @@ module udc_rbuf
   ) u_store (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .cfg_sets            (cfg_sets),
       .smux_rbuf_count     (smux_rbuf_count),
       .smux_rbuf_words     (smux_rbuf_words),
       .smux_rbuf_slice_last(smux_rbuf_slice_last),
       .rec_tail            (rec_tail),
       .write_set_id        (write_set_id),
+      .set_slice_bytes     (set_slice_bytes),
       .rec_write           (rec_write),
       .rec_fetch           (rec_fetch),
       .pkt_rbuf_take       (pkt_rbuf_take),
@@ -177,7 +181,8 @@ module udc_rbuf
   // The set fields are copied first and the limits are derived from the
   // copies over two more stages. A set is written at its frame's start, long
   // before the frame's first slot, so the limits simply follow both sets.
-  // Each stage loads only when its value changes, which lets its flops be gated.
+  // The copy loads on the set's load strobe and each later stage one cycle
+  // after the stage before it.
   for (genvar set = 0; set < 2; set++) begin : gen_limit
     localparam int ThirdW = ChunkW + 17;
     localparam int ThirdScale = 21846;  // 2^16 / 3 rounded up, exact below 2^14
@@ -191,7 +196,8 @@ module udc_rbuf
     logic                         three_subs_q;
     logic        [    RateQW-1:0] rate_q_q;
     logic        [ MuxDelayW-1:0] mux_delay_q;
-    logic                         copy_load;
+    logic                         terms_load_q;
+    logic                         limit_load_q;
     logic        [    ThirdW-1:0] thirds;
     logic        [    ChunkW+1:0] backlog_bytes;
     logic        [    ChunkW+1:0] backlog_bytes_q;
@@ -200,16 +206,11 @@ module udc_rbuf
     logic        [GroupBitsW-1:0] group_bits_q;
     logic        [   FlightW-1:0] flight_groups;
     logic        [   FlightW-1:0] flight_groups_q;
-    logic                         terms_load;
     logic        [     RoomW-1:0] room_limit;
 
     // set copy
     assign chunk_d = (ChunkW + 2)'(cfg_sets[set].chunk_size);
     assign three_subs_d = cfg_sets[set].active_substreams == 2'd3;
-    assign copy_load = (chunk_q != chunk_d) || (cols_q != cfg_sets[set].slice_cols) ||
-        (lag_q != cfg_sets[set].lag) || (max_se_q != cfg_sets[set].max_se) ||
-        (three_subs_q != three_subs_d) || (rate_q_q != cfg_sets[set].rate_q) ||
-        (mux_delay_q != cfg_sets[set].mux_delay);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -220,7 +221,7 @@ module udc_rbuf
         three_subs_q <= 1'b0;
         rate_q_q     <= '0;
         mux_delay_q  <= '0;
-      end else if (copy_load) begin
+      end else if (cfg_sets_load[set]) begin
         chunk_q      <= chunk_d;
         cols_q       <= cfg_sets[set].slice_cols;
         lag_q        <= cfg_sets[set].lag;
@@ -252,8 +253,17 @@ module udc_rbuf
     end
 
     assign flight_groups = FlightW'(mux_delay_q) + FlightW'(FlightGroups);
-    assign terms_load = (backlog_bytes_q != backlog_bytes) || (lag_d2_q != lag_q) ||
-        (group_bits_q != group_bits) || (flight_groups_q != flight_groups);
+
+    // stage loads
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        terms_load_q <= 1'b0;
+        limit_load_q <= 1'b0;
+      end else if (cfg_sets_load[set] || terms_load_q || limit_load_q) begin
+        terms_load_q <= cfg_sets_load[set];
+        limit_load_q <= terms_load_q;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -261,7 +271,7 @@ module udc_rbuf
         lag_d2_q        <= '0;
         group_bits_q    <= '0;
         flight_groups_q <= '0;
-      end else if (terms_load) begin
+      end else if (terms_load_q) begin
         backlog_bytes_q <= backlog_bytes;
         lag_d2_q        <= lag_q;
         group_bits_q    <= group_bits;
@@ -282,7 +292,7 @@ module udc_rbuf
       if (!rst_n) begin
         set_budget_q[set] <= '0;
         room_limit_q[set] <= '0;
-      end else if ((set_budget_q[set] != set_budget[set]) || (room_limit_q[set] != room_limit)) begin
+      end else if (limit_load_q) begin
         set_budget_q[set] <= set_budget[set];
         room_limit_q[set] <= room_limit;
       end

@@ -3,27 +3,29 @@ module udc_rbuf_sched
   import udc_pkg::*;
 #(
     parameter  int RecDepth = 32,
-    localparam int RecPtrW  = $clog2(RecDepth) + 1
+    localparam int RecPtrW  = $clog2(RecDepth) + 1,
+    localparam int FillW    = SliceBitsW - 3
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  udc_cfg_sets_t                  cfg_sets,
-    input  logic                           pred_rbuf_slot_valid,
-    input  udc_gtag_t                      pred_rbuf_slot_tag,
-    input  logic          [   RecPtrW-2:0] write_rec,
-    output logic                           write_set_id,
-    input  logic          [   RecPtrW-2:0] fetch_rec,
-    output logic                           fetch_set_id,
-    output logic          [   RecPtrW-1:0] rec_tail,
-    output logic          [   RecPtrW-1:0] rec_due,
-    output logic          [SliceBitsW-3:0] due_inc
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  udc_cfg_sets_t                             cfg_sets,
+    input  logic          [           1:0]            cfg_sets_load,
+    input  logic                                      pred_rbuf_slot_valid,
+    input  udc_gtag_t                                 pred_rbuf_slot_tag,
+    input  logic          [   RecPtrW-2:0]            write_rec,
+    output logic                                      write_set_id,
+    input  logic          [   RecPtrW-2:0]            fetch_rec,
+    output logic                                      fetch_set_id,
+    output logic          [   RecPtrW-1:0]            rec_tail,
+    output logic          [   RecPtrW-1:0]            rec_due,
+    output logic          [SliceBitsW-3:0]            due_inc,
+    output logic          [           1:0][FillW-1:0] set_slice_bytes
 );
 
   localparam int SlotCountW = 16;  // wraps far beyond any slice's drain
   localparam int RecIndexW = RecPtrW - 1;
   localparam int IdleSlotCycles = 3;
   localparam int IdleCountW = 2;
-  localparam int FillW = SliceBitsW - 3;
 
   // SET FIELDS
   // The fields the schedule reads are copied per set, which takes the
@@ -48,7 +50,7 @@ module udc_rbuf_sched
   sched_set_t set_d[2];
   sched_set_t set_q[2];
 
-  // A copy loads only when its set changes, which lets its flops be gated.
+  // A copy loads on its set's load strobe. The store reads the slice size from here.
   for (genvar set = 0; set < 2; set++) begin : gen_set
     always_comb begin
       set_d[set].groups       = cfg_sets[set].groups;
@@ -63,10 +65,12 @@ module udc_rbuf_sched
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         set_q[set] <= '0;
-      end else if (set_q[set] != set_d[set]) begin
+      end else if (cfg_sets_load[set]) begin
         set_q[set] <= set_d[set];
       end
     end
+
+    assign set_slice_bytes[set] = set_q[set].slice_bytes;
   end
 
   // SLOT DELAY

@@ -9,21 +9,21 @@ module udc_rbuf_store
     localparam int BytePtrW     = $clog2(RbufBits / 8) + 1,
     localparam int FillW        = SliceBitsW - 3
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  udc_cfg_sets_t                                  cfg_sets,
-    input  logic          [             2:0]               smux_rbuf_count,
-    input  logic          [             3:0][MuxWordW-1:0] smux_rbuf_words,
-    input  logic                                           smux_rbuf_slice_last,
-    input  logic          [     RecPtrW-1:0]               rec_tail,
-    input  logic                                           write_set_id,
-    output logic          [     RecPtrW-1:0]               rec_write,
-    output logic          [     RecPtrW-1:0]               rec_fetch,
-    input  logic          [             3:0]               pkt_rbuf_take,
-    output logic          [    OutDataW-1:0]               rbuf_pkt_data,
-    output logic          [WindowCountW-1:0]               window_count,
-    output logic          [       FillW-1:0]               write_rest,
-    output logic          [    BytePtrW-1:0]               stored_bytes
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic [             2:0]               smux_rbuf_count,
+    input  logic [             3:0][MuxWordW-1:0] smux_rbuf_words,
+    input  logic                                  smux_rbuf_slice_last,
+    input  logic [     RecPtrW-1:0]               rec_tail,
+    input  logic                                  write_set_id,
+    input  logic [             1:0][   FillW-1:0] set_slice_bytes,
+    output logic [     RecPtrW-1:0]               rec_write,
+    output logic [     RecPtrW-1:0]               rec_fetch,
+    input  logic [             3:0]               pkt_rbuf_take,
+    output logic [    OutDataW-1:0]               rbuf_pkt_data,
+    output logic [WindowCountW-1:0]               window_count,
+    output logic [       FillW-1:0]               write_rest,
+    output logic [    BytePtrW-1:0]               stored_bytes
 );
 
   localparam int RecIndexW = RecPtrW - 1;
@@ -57,24 +57,6 @@ module udc_rbuf_store
   logic [BytePtrW-1:0] rec_end_q[RecDepth];  // SRAM byte position after the slice's words
   logic [FillW-1:0] rec_fill_q[RecDepth];  // zero bytes up to the slice size
   logic [RecDepth-1:0] rec_done_q;  // every word of the slice is written
-
-  // SET FIELDS
-  // The slice size is copied per set, as the schedule does with its fields, and loads only
-  // on a change.
-  logic [FillW-1:0] slice_bytes_d[2];
-  logic [FillW-1:0] slice_bytes_q[2];
-
-  for (genvar set = 0; set < 2; set++) begin : gen_set
-    assign slice_bytes_d[set] = FillW'(cfg_sets[set].slice_bits >> 3);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        slice_bytes_q[set] <= '0;
-      end else if (slice_bytes_q[set] != slice_bytes_d[set]) begin
-        slice_bytes_q[set] <= slice_bytes_d[set];
-      end
-    end
-  end
 
   // ROW ASSEMBLY
   // Each cycle writes the open row with the words it already holds, so a
@@ -144,7 +126,7 @@ module udc_rbuf_store
   end
 
   assign slice_words_total = slice_words_q + SliceWordW'(smux_rbuf_count);
-  assign slice_bytes = slice_bytes_q[write_set_id];
+  assign slice_bytes = set_slice_bytes[write_set_id];
   assign slice_fill = slice_bytes - FillW'({slice_words_total, 1'b0});
   assign write_end = {wr_word_q + WordPtrW'(smux_rbuf_count), 1'b0};
   assign slice_rest = slice_bytes - FillW'({slice_words_q, 1'b0});

@@ -6,6 +6,7 @@ module udc_rc
     input  logic                       clk,
     input  logic                       rst_n,
     input  udc_cfg_sets_t              cfg_sets,
+    input  logic          [       1:0] cfg_sets_load,
     input  logic                       pred_rc_qp_req_valid,
     // A tag carries fields for every unit, and this unit reads only its own.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -117,11 +118,12 @@ module udc_rc
   rc_derived_t [1:0] derived_q;
 
   udc_rc_set u_set (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg_sets (cfg_sets),
-      .set_q    (set_q),
-      .derived_q(derived_q)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_sets     (cfg_sets),
+      .cfg_sets_load(cfg_sets_load),
+      .set_q        (set_q),
+      .derived_q    (derived_q)
   );
 
   // REQUEST STAGE 0

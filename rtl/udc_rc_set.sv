@@ -9,6 +9,7 @@ module udc_rc_set
     /* verilator lint_off UNUSEDSIGNAL */
     input  udc_cfg_sets_t       cfg_sets,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [1:0] cfg_sets_load,
     output rc_set_t       [1:0] set_q,
     output rc_derived_t   [1:0] derived_q
 );
@@ -147,9 +148,8 @@ module udc_rc_set
 
   // SET REGISTERS
   // A set is written CfgSettleCycles or more before its first group reaches this unit. Each
-  // set is copied in the first cycle and derived in the second, so no path runs from
-  // cfg_sets into the group pipeline. The registers load only on a change, so their flops can
-  // be gated.
+  // set is copied on its load strobe and derived in the cycle after, so no path runs from
+  // cfg_sets into the group pipeline.
   rc_set_t     [1:0] set_d;
   rc_derived_t [1:0] derived_d;
 
@@ -161,18 +161,28 @@ module udc_rc_set
   end
 
   for (genvar set = 0; set < 2; set++) begin : gen_set
+    logic derive_load_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         set_q[set] <= '0;
-      end else if (set_q[set] != set_d[set]) begin
+      end else if (cfg_sets_load[set]) begin
         set_q[set] <= set_d[set];
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        derive_load_q <= 1'b0;
+      end else if (cfg_sets_load[set] || derive_load_q) begin
+        derive_load_q <= cfg_sets_load[set];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         derived_q[set] <= '0;
-      end else if (derived_q[set] != derived_d[set]) begin
+      end else if (derive_load_q) begin
         derived_q[set] <= derived_d[set];
       end
     end

@@ -5,6 +5,7 @@ module udc_smux
     input  logic                                                          clk,
     input  logic                                                          rst_n,
     input  udc_cfg_sets_t                                                 cfg_sets,
+    input  logic          [              1:0]                             cfg_sets_load,
     input  logic          [NumSubstreams-1:0][         2:0]               ec_smux_count,
     input  logic          [NumSubstreams-1:0][         3:0][MuxWordW-1:0] ec_smux_words,
     input  logic          [NumSubstreams-1:0]                             ec_smux_word_last,
@@ -147,8 +148,7 @@ module udc_smux
 
   // The set fields and what the first step derives from them are kept per
   // set, which takes the configuration registers off the step path. The copy
-  // is current well before a core reads a newly written set. It loads only on a
-  // change, so its flops can be gated.
+  // loads on the set's load strobe, well before a core reads the new set.
   logic  [    MuxDelayW-1:0]                 set_mux_delay_q [2];
   logic  [       MaxSeW-1:0]                 set_max_se_q    [2];
   logic  [NumSubstreams-1:0]                 set_active_q    [2];
@@ -157,7 +157,6 @@ module udc_smux
   for (genvar set = 0; set < 2; set++) begin : gen_set
     logic [NumSubstreams-1:0] active;
     logic [   WordCountW-1:0] words;
-    logic                     load;
 
     always_comb begin
       for (int sub = 0; sub < NumSubstreams; sub++) begin
@@ -167,17 +166,13 @@ module udc_smux
 
     assign words = WordCountW'((SpanW'(cfg_sets[set].max_se) + SpanW'(MuxWordW - 1)) >> 4);
 
-    assign load = (set_mux_delay_q[set] != cfg_sets[set].mux_delay) ||
-        (set_max_se_q[set] != cfg_sets[set].max_se) || (set_active_q[set] != active) ||
-        (set_init_words_q[set] != words);
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         set_mux_delay_q[set]  <= '0;
         set_max_se_q[set]     <= '0;
         set_active_q[set]     <= '0;
         set_init_words_q[set] <= '0;
-      end else if (load) begin
+      end else if (cfg_sets_load[set]) begin
         set_mux_delay_q[set]  <= cfg_sets[set].mux_delay;
         set_max_se_q[set]     <= cfg_sets[set].max_se;
         set_active_q[set]     <= active;

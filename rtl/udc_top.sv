@@ -36,6 +36,7 @@ module udc_top
 
   // CONFIGURATION
   udc_cfg_sets_t                              cfg_sets;
+  logic          [         1:0]               cfg_sets_load;
   logic                                       cfg_ife_start_ok;
   logic                                       cfg_ife_start_drop;
   logic                                       cfg_ife_set_id;
@@ -97,6 +98,7 @@ module udc_top
       .pready                   (pready),
       .pslverr                  (pslverr),
       .cfg_sets                 (cfg_sets),
+      .cfg_sets_load            (cfg_sets_load),
       .cfg_ife_start_ok         (cfg_ife_start_ok),
       .cfg_ife_start_drop       (cfg_ife_start_drop),
       .cfg_ife_set_id           (cfg_ife_set_id),
@@ -146,6 +148,7 @@ module udc_top
         .clk                  (clk),
         .rst_n                (rst_sync_n),
         .cfg_sets             (cfg_sets),
+        .cfg_sets_load        (cfg_sets_load),
         .ife_core_group_valid (ife_core_group_valid[c]),
         .ife_core_group       (ife_core_group[c]),
         .core_ife_stop        (core_ife_stop[c]),

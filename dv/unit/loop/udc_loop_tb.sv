@@ -32,6 +32,24 @@ module udc_loop_tb
   assign tb_sgroup_bits = 16'($bits(udc_sgroup_t));
   assign tb_cgroup_bits = 16'($bits(udc_cgroup_t));
 
+  // SET LOAD STROBE
+  // The harness writes cfg_sets directly, so the bench strobes each change in the cycle
+  // it shows, as the configuration unit does after a bind.
+  udc_cfg_sets_t       sets_seen_q;
+  logic          [1:0] cfg_sets_load;
+
+  for (genvar set = 0; set < 2; set++) begin : gen_load
+    assign cfg_sets_load[set] = cfg_sets[set] != sets_seen_q[set];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sets_seen_q <= '0;
+    end else if (cfg_sets_load != '0) begin
+      sets_seen_q <= cfg_sets;
+    end
+  end
+
   logic                            lbuf_pred_above_valid;
   udc_pixel_t    [AboveWindow-1:0] lbuf_pred_above;
   logic                            ich_pred_cand_valid;
@@ -72,6 +90,7 @@ module udc_loop_tb
       .clk                  (clk),
       .rst_n                (rst_n),
       .cfg_sets             (cfg_sets),
+      .cfg_sets_load        (cfg_sets_load),
       .ife_pred_group_valid (ife_core_group_valid),
       .ife_pred_group       (ife_core_group),
       .lbuf_pred_above_valid(lbuf_pred_above_valid),
