@@ -13,6 +13,7 @@ module udc_cfg_chk
     input logic                             pready,
     input logic                             pslverr,
     input udc_cfg_sets_t                    cfg_sets,
+    input logic           [            1:0] sets_load,
     input logic           [            1:0] set_busy,
     input logic                             start_ok,
     input logic                             start_drop,
@@ -87,11 +88,42 @@ module udc_cfg_chk
   else $error("pready high in reset");
 
   // ACTIVE SETS
+  // A set changes only in the cycle after its bind, and its load strobe is high in exactly
+  // that cycle, so every copy of the set in the cores loads once per bind.
+  logic bind_frame;
+  logic [1:0] bind_q;
+
+  assign bind_frame = ife_cfg_start && start_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bind_q <= '0;
+    end else if (bind_frame || (bind_q != '0)) begin
+      bind_q <= bind_frame ? {set_id, !set_id} : '0;
+    end
+  end
+
   for (genvar s = 0; s < 2; s++) begin : g_set
     set_stable_a :
     assert property (@(posedge clk) disable iff (!checking) set_busy[s] |=> $stable(cfg_sets[s]))
     else $error("active set %0d changed while busy", s);
+
+    set_write_a :
+    assert property (@(posedge clk) disable iff (!checking) !$stable(cfg_sets[s]) |-> bind_q[s])
+    else $error("active set %0d changed without a bind", s);
+
+    set_load_a :
+    assert property (@(posedge clk) disable iff (!checking) sets_load[s] == bind_q[s])
+    else $error("load strobe of set %0d does not follow its bind", s);
+
+    set_load_once_a :
+    assert property (@(posedge clk) disable iff (!checking) sets_load[s] |=> !sets_load[s])
+    else $error("load strobe of set %0d high for more than one cycle", s);
   end
+
+  set_load_reset_a :
+  assert property (@(posedge clk) disable iff (!reset_seen_q) !rst_n |-> sets_load == '0)
+  else $error("set load strobe high in reset");
 
   start_excl_a :
   assert property (@(posedge clk) disable iff (!checking) !(start_ok && start_drop))
@@ -231,6 +263,7 @@ bind udc_cfg udc_cfg_chk u_cfg_chk (
     .pready             (pready),
     .pslverr            (pslverr),
     .cfg_sets           (cfg_sets),
+    .sets_load          (cfg_sets_load),
     .set_busy           (set_busy_q),
     .start_ok           (cfg_ife_start_ok),
     .start_drop         (cfg_ife_start_drop),
