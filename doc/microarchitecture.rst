@@ -39,20 +39,34 @@ shows on ``cfg_sets``, which leaves room for those registers. The front end
 issues the first group of a frame no earlier than 5 cycles after
 ``ife_cfg_start``, and its checker asserts the bound.
 
-=========================  =======  =================================================
-Signal                     Dir      Meaning
-=========================  =======  =================================================
-``cfg_ife_start_ok``       cfg>ife  a ready, enabled set and a free slot exist
-``cfg_ife_start_drop``     cfg>ife  no valid set, or the ready set is disabled
-``cfg_ife_set_id``         cfg>ife  slot the next frame will take
-``cfg_ife_start_latency``  cfg>ife  ``D`` of the ready set, for the start hold
-``ife_cfg_start``          ife>cfg  pulse: a start of frame was accepted with
-                                    ``cfg_ife_start_ok``; the ready set is copied into
-                                    the slot in this cycle
-``cfg_pkt_frame_valid``    cfg>pkt  pulse with ``cfg_pkt_frame_set``: a frame was bound
-``pkt_cfg_frame_done``     pkt>cfg  pulse with ``pkt_cfg_frame_set``: the frame's last
-                                    packet has been sent, its slot is free
-=========================  =======  =================================================
+The copies load on ``cfg_sets_load``. Bit ``s`` is the registered bind of set
+``s`` (the one the packetizer receives as ``cfg_pkt_frame_valid``), so it is
+high for one cycle, the first in which ``cfg_sets[s]`` holds the new set, and
+the copy is current one cycle after the write. No unit compares a set with its
+copy. Where a unit derives further registers from its copy (the rate
+controller's derived values, the rate buffer's limits), each later stage loads
+one cycle after the stage before it, on the strobe delayed in a flop. The rate
+buffer keeps one copy of the slice size in bytes, in its schedule, and the
+store reads it from there. The configuration checker asserts that a set
+changes only in the cycle after its bind and that the strobe is high in
+exactly that cycle.
+
+=========================  ========  =================================================
+Signal                     Dir       Meaning
+=========================  ========  =================================================
+``cfg_ife_start_ok``       cfg>ife   a ready, enabled set and a free slot exist
+``cfg_ife_start_drop``     cfg>ife   no valid set, or the ready set is disabled
+``cfg_ife_set_id``         cfg>ife   slot the next frame will take
+``cfg_ife_start_latency``  cfg>ife   ``D`` of the ready set, for the start hold
+``cfg_sets_load``          cfg>core  pulse per set: the set was written in the cycle
+                                     before, and its copies load at the cycle's end
+``ife_cfg_start``          ife>cfg   pulse: a start of frame was accepted with
+                                     ``cfg_ife_start_ok``; the ready set is copied into
+                                     the slot in this cycle
+``cfg_pkt_frame_valid``    cfg>pkt   pulse with ``cfg_pkt_frame_set``: a frame was bound
+``pkt_cfg_frame_done``     pkt>cfg   pulse with ``pkt_cfg_frame_set``: the frame's last
+                                     packet has been sent, its slot is free
+=========================  ========  =================================================
 
 Group stream
 ------------

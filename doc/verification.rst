@@ -222,6 +222,10 @@ never reached one of their listed cases (every index range, a hit at every QP,
 padded groups, two and three equal colours in a group; every vector from 3 to
 32, ties, equal BP and MAP costs, first lines and gating).
 
+The benches write ``cfg_sets`` directly, between frames as well. The rate
+controller, loop and mux benches raise ``cfg_sets_load`` for a set in the
+cycle it changes, as the configuration unit does in the cycle after a bind.
+
 Mutants
 -------
 
