@@ -73,6 +73,7 @@ module udc_slice_core
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_sets            (cfg_sets),
+      .cfg_sets_load       (cfg_sets_load),
       .ife_ich_group_valid (ife_core_group_valid),
       .ife_ich_group       (ife_core_group),
       .lbuf_ich_above_valid(lbuf_pred_above_valid),
