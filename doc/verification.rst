@@ -254,6 +254,10 @@ the end of the next slice or the one after it (the hold is dropped when the
 input is stopped). ``rc_stuffed`` sets every table entry and the flatness QP to
 ``QPmax``, so groups code below the rate and the fill stays at ``R(n - K)``.
 
+The benches write ``cfg_sets`` directly, between frames as well. The rate
+controller, loop and mux benches raise ``cfg_sets_load`` for a set in the
+cycle it changes, as the configuration unit does in the cycle after a bind.
+
 Mutants
 -------
 
