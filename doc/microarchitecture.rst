@@ -146,7 +146,12 @@ group, from a register. It keeps 36 source pixels of the line in flops. Over the
 three cycles after group ``n - 2`` arrives it compares one pixel per cycle with
 the source history and sums the 30 vector costs with carry-save adders, forms
 the MAP cost from the window, and two cycles later stores the decision in one of
-two slots by group parity. Group ``n`` arrives at least 6 cycles after group
+two slots by group parity. The QP of group ``n - 2`` (``rc_bp_qp``, 3 cycles
+after the group) sets the bias, which is taken off the MAP cost in the cycle
+of the last step. Three flops (``won_q``, ``won_code_q``, ``on_q``) carry the
+outcome of the previous group for the entry rule and change only when a
+decision is stored. They need no clear at a line start, because group 0 has no
+allowed vector and never wins. Group ``n`` arrives at least 6 cycles after group
 ``n - 2`` and reads its slot. ``use_bp`` is low without ``bp_en``, outside 4:4:4
 and for ``k < 2``. The loop decides the ``10 111`` repeat, because only groups
 coded in BP mode set the line's last vector.

@@ -716,9 +716,30 @@ line. Costs are taken over the real pixels of group ``n - 2`` (position
   one left neighbour) and whose ``b`` and ``cc`` come from the reconstructed
   line above (on a first line ``P`` is that left neighbour).
 
-The group uses BP when the smallest ``SADbp`` is below ``SADmap``, with the
-smallest vector of equal cost. It codes ``10 111`` when that vector equals the
-last BP vector of the line, else ``10 110`` and the vector.
+The best vector of group ``n - 2`` is the one with the smallest ``SADbp``, the
+smallest vector on equal cost. Group ``n - 2`` wins when::
+
+    SADbp(best) + (16 << (QP(n - 2) >> 1)) < SADmap
+
+The bias is 16 luma quantization steps at the QP of group ``n - 2``. It stands
+for the 5 or 10 mode bits that a BP group spends beyond MAP, which at the rate
+that selects that QP cost about as much as the residual that BP saves. A group
+``n - 2`` that has no allowed vector does not win.
+
+The decision also keeps one bit ``on`` per line, clear at the start of the
+line. Group ``n`` uses BP, with the best vector of group ``n - 2``, when group
+``n - 2`` wins and either ``on`` is set or group ``n - 3`` of the same line
+also won with the same best vector. ``on`` then takes the decision of group
+``n``, so BP is entered after two wins in a row with one vector and left at the
+first group ``n - 2`` that does not win. Without the entry rule the best of up
+to 30 vectors beats ``SADmap`` on noise by chance, and the group pays the mode
+bits for a prediction no better than MAP. Two groups in a row with one vector
+also let most BP groups use the repeat code.
+
+A BP group codes ``10 111`` when its vector equals the last BP vector of the
+line, else ``10 110`` and the vector. A group that BP was chosen for and that is
+coded in another mode is not a BP group for this rule, and it does not change
+``on``.
 
 Framing errors
 --------------

@@ -73,6 +73,8 @@ module udc_pred
       .ife_bp_group       (ife_pred_group),
       .lbuf_bp_above_valid(lbuf_pred_above_valid),
       .lbuf_bp_above      (lbuf_pred_above),
+      .rc_bp_qp_valid     (rc_pred_qp_valid),
+      .rc_bp_qp           (rc_pred_qp),
       .bp_front_dec_valid (bp_front_dec_valid),
       .bp_front_dec       (bp_front_dec)
   );

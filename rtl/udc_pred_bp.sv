@@ -9,6 +9,8 @@ module udc_pred_bp
     input  udc_sgroup_t                     ife_bp_group,
     input  logic                            lbuf_bp_above_valid,
     input  udc_pixel_t    [AboveWindow-1:0] lbuf_bp_above,
+    input  logic                            rc_bp_qp_valid,
+    input  logic          [        QpW-1:0] rc_bp_qp,
     output logic                            bp_front_dec_valid,
     output udc_bp_dec_t                     bp_front_dec
 );
@@ -23,6 +25,8 @@ module udc_pred_bp
   localparam int unsigned LumaW = InSampleW;
   localparam int unsigned SadW = SampleW + 3;
   localparam int unsigned TermW = SampleW + 2;
+  localparam int unsigned MarginW = SadW + 1;
+  localparam int unsigned BiasSteps = 16;  // luma quantization steps
 
   typedef struct packed {
     logic [SadW-1:0]      sad;
@@ -257,7 +261,6 @@ module udc_pred_bp
   logic       [GroupSamples-1:0]              map_sign_d4;
   logic       [GroupSamples-1:0][SampleW-1:0] map_ones_q4;
   logic       [GroupSamples-1:0]              map_sign_q4;
-  logic       [        SadW-1:0]              map_sad_q5;
   logic                                       parity_q4;
 
   always_ff @(posedge clk) begin
@@ -316,16 +319,32 @@ module udc_pred_bp
     end
   end
 
+  // MAP MARGIN
+  // The QP of the group arrives two cycles after its request, before the last step.
+  logic [   SadW-1:0] bias_q4;
+  logic [MarginW-1:0] map_margin_q5;
+
+  always_ff @(posedge clk) begin
+    if (rc_bp_qp_valid) begin
+      bias_q4 <= SadW'(BiasSteps) << (rc_bp_qp >> 1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (min_step_q[GroupPix-1]) begin
-      map_sad_q5 <= abs_sum(map_ones_q4, map_sign_q4);
+      map_margin_q5 <= MarginW'(abs_sum(map_ones_q4, map_sign_q4)) - MarginW'(bias_q4);
     end
   end
 
   // DECISION
-  logic  done_q5;
-  cost_t best_d6;
-  slot_t slot_write_d6;
+  logic                  done_q5;
+  cost_t                 best_d6;
+  logic                  won_d6;
+  logic                  enter_d6;
+  slot_t                 slot_write_d6;
+  logic                  won_q;
+  logic                  on_q;
+  logic  [BpVectorW-1:0] won_code_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,9 +354,26 @@ module udc_pred_bp
     end
   end
 
-  assign best_d6              = cost_min(cand_q3[0], cand_q3[1]);
-  assign slot_write_d6.use_bp = best_d6.sad < map_sad_q5;
-  assign slot_write_d6.code   = best_d6.code;
+  assign best_d6 = cost_min(cand_q3[0], cand_q3[1]);
+  assign won_d6 = !map_margin_q5[MarginW-1] && (best_d6.sad < map_margin_q5[SadW-1:0]);
+
+  // BP is entered after two wins in a row with one vector and left at the first loss.
+  // Group 0 of every line has no vector and loses, which clears the state.
+  assign enter_d6 = won_d6 && won_q && (best_d6.code == won_code_q);
+  assign slot_write_d6.use_bp = won_d6 && (on_q || enter_d6);
+  assign slot_write_d6.code = best_d6.code;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      won_q      <= 1'b0;
+      on_q       <= 1'b0;
+      won_code_q <= '0;
+    end else if (done_q5) begin
+      won_q      <= won_d6;
+      on_q       <= slot_write_d6.use_bp;
+      won_code_q <= best_d6.code;
+    end
+  end
 
   // Decisions wait by group parity for the group two later in the line.
   slot_t [1:0] slot_q;

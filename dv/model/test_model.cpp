@@ -22,7 +22,7 @@ void report(const std::string& name, bool ok, const std::string& detail = "") {
 }
 
 // CONTENT
-enum class Content { Random, Flat, Gradient, Mixed };
+enum class Content { Random, Flat, Gradient, Mixed, Periodic };
 
 const char* content_name(Content c) {
   switch (c) {
@@ -30,6 +30,7 @@ const char* content_name(Content c) {
     case Content::Flat: return "flat";
     case Content::Gradient: return "gradient";
     case Content::Mixed: return "mixed";
+    case Content::Periodic: return "periodic";
   }
   return "?";
 }
@@ -68,6 +69,7 @@ udc::Picture make_picture(const udc::Config& cfg, Content content, unsigned seed
             }
             break;
           }
+          case Content::Periodic: v = motif[(x + y / 2) % motif.size()][c]; break;
         }
         pic.at(x, y, c) = static_cast<uint16_t>(v);
       }
@@ -486,6 +488,20 @@ void test_round_trips() {
             round_trip(cfg_name(cfg, content), cfg, content, seed++, tools && f.chroma == 0 ? &tool_stats : nullptr);
           }
         }
+      }
+    }
+  }
+  // Periodic pictures with the tools on, where BP pays for its bias, on seeds of their own
+  unsigned periodic_seed = 1000;
+  for (int bpc : {8, 10, 12}) {
+    for (const bool ycbcr : {false, true}) {
+      for (int L : {16, 20, 1024}) {
+        const int rows = L == 1024 ? 1 : 2;
+        udc::Config cfg = base_config(L, 1, 8, rows, bpc, udc::kChroma444, ycbcr, L == 1024 ? 128 : 96);
+        cfg.ich_en = true;
+        cfg.bp_en = true;
+        if (!settle_rate(cfg)) continue;
+        round_trip(cfg_name(cfg, Content::Periodic), cfg, Content::Periodic, periodic_seed++, &tool_stats);
       }
     }
   }

@@ -25,6 +25,7 @@ constexpr int kBpMinVector = 3;
 constexpr int kBpMaxVector = 32;
 constexpr int kBpVectorBits = 5;
 constexpr int kBpReservedCode = 30;      // codes 30 and 31
+constexpr int kBpBiasSteps = 16;         // SADbp bias in luma steps of the group's QP
 constexpr int kQpTableEntries = 16;
 constexpr int kNumThresholds = 15;
 constexpr int kQpLag = 3;
@@ -335,9 +336,18 @@ struct BpIn {
   std::array<Pixel, kBpMaxVector + kGroupPix> src{};         // source at i2 - 32 .. i2 + 2
   std::array<Pixel, kGroupPix + 1> above{};                  // rec above at i2 - 1 .. i2 + 2, clamped
   Pixel mid{};
+  int qp = 0;                                                // QP of group n - 2
 };
 
-BpChoice bp_decide(const BpIn& in, const Readings& read = Readings{});
+// Outcome of the last group of the line whose costs were compared, cleared at line start
+struct BpState {
+  bool won = false;
+  int vector = 0;  // smallest-cost vector of that group, when it won
+  bool on = false;
+};
+
+int bp_bias(int qp);
+BpChoice bp_decide(const BpIn& in, BpState& state, const Readings& read = Readings{});
 
 // STAGE: RATE CONTROLLER
 struct RcDetail {

@@ -89,6 +89,7 @@ SliceResult encode_slice(const Config& cfg, const Derived& drv, const CodedPictu
   res.groups.resize(drv.Ns);
   for (int l = 0; l < cfg.slice_height; ++l) {
     ctx.start_line();
+    BpState bp_state;
     for (int k = 0; k < drv.G; ++k) {
       const int n = l * drv.G + k;
       const GroupLayout& layout = plan.layout[n];
@@ -99,7 +100,11 @@ SliceResult encode_slice(const Config& cfg, const Derived& drv, const CodedPictu
       }
       in.flat = flatness(fmt, cfg.flat_threshold, in);
       in.qp = rc.request_qp(n, in.flat);
-      if (drv.bp_on) in.bp = bp_decide(make_bp_input(fmt, src, ctx, cfg.slice_width, l, k), drv.read);
+      if (drv.bp_on) {
+        BpIn bp_in = make_bp_input(fmt, src, ctx, cfg.slice_width, l, k);
+        if (k >= 2) bp_in.qp = res.groups[n - 2].qp;
+        in.bp = bp_decide(bp_in, bp_state, drv.read);
+      }
 
       const GroupOut out = code_group(fmt, in);
       const int stuff = rc.report_size(n, out.size);

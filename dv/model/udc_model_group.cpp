@@ -249,7 +249,9 @@ GroupOut code_group(const Format& fmt, const GroupIn& in) {
 }
 
 // BLOCK PREDICTION DECISION
-BpChoice bp_decide(const BpIn& in, const Readings& read) {
+int bp_bias(int qp) { return kBpBiasSteps << (qp >> 1); }
+
+BpChoice bp_decide(const BpIn& in, BpState& state, const Readings& read) {
   BpChoice choice;
   if (in.k < 2) return choice;
   const int i2 = kGroupPix * in.k - 2 * kGroupPix;
@@ -266,7 +268,6 @@ BpChoice bp_decide(const BpIn& in, const Readings& read) {
       best_v = v;
     }
   }
-  if (best_v == 0) return choice;
 
   int sad_map = 0;
   for (int j = 0; j < kGroupPix; ++j) {
@@ -286,7 +287,14 @@ BpChoice bp_decide(const BpIn& in, const Readings& read) {
       sad_map += std::abs(in.src[here + j][c] - pred);
     }
   }
-  if (best_sad >= sad_map) return choice;
+
+  // BP is entered after two wins in a row with one vector and left at the first loss.
+  const bool won = best_v != 0 && best_sad + bp_bias(in.qp) < sad_map;
+  const bool enter = won && state.won && best_v == state.vector;
+  state.on = won && (state.on || enter);
+  state.won = won;
+  state.vector = won ? best_v : 0;
+  if (!state.on) return choice;
   choice.use = true;
   choice.vector = best_v;
   choice.repeat = best_v == in.last_vector;

@@ -490,7 +490,26 @@ void check_output(const std::vector<ExpectedFrame>& expected, const std::vector<
         std::string stem = opt.tag + "_" + std::to_string(e.index) + "_" + e.image;
         std::replace(stem.begin(), stem.end(), '/', '_');
         std::replace(stem.begin(), stem.end(), ' ', '_');
-        if (!ffmpeg_psnr(opt, stem, dec.out, e.picture, e.cfg, fig.psnr, error))
+        bool ok = ffmpeg_psnr(opt, stem, dec.out, e.picture, e.cfg, fig.psnr, error);
+
+        // BP on against BP off, the second from the model encoder and decoder
+        fig.bp = e.cfg.bp_en && e.cfg.chroma == udc::kChroma444;
+        if (ok && fig.bp) {
+          for (const udc::SliceResult& s : dec.slices)
+            for (const udc::GroupTrace& tr : s.groups)
+              if (tr.mode == udc::Mode::Bp) ++fig.bp_groups;
+          udc::Config off = e.cfg;
+          off.bp_en = false;
+          const udc::EncodeResult enc_off = udc::encode(off, e.picture, opt.impl);
+          const udc::DecodeResult dec_off = udc::decode(enc_off.stream.data(), enc_off.stream.size(), dopt);
+          if (!dec_off.ok) {
+            error = "model decoder rejects the model's BP-off stream: " + dec_off.error;
+            ok = false;
+          } else {
+            ok = ffmpeg_psnr(opt, stem + "_bp_off", dec_off.out, e.picture, e.cfg, fig.psnr_bp_off, error);
+          }
+        }
+        if (!ok)
           rep.fail(tag + error);
         else
           rep.psnr.push_back(fig);

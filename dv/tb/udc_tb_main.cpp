@@ -360,13 +360,19 @@ int main(int argc, char** argv) {
     int finite = 0;
     int frames = 0;
     double target = 0;
+    double off_sum = 0;
+    int off_finite = 0;
+    int bp_frames = 0;
   };
   std::map<std::string, Mean> means;
   for (const udc_tb::PsnrFigure& p : psnr) {
     const bool below = p.target > 0 && p.psnr < p.target;
-    std::printf("MEASURE %s psnr %s %s %d-bit %s bpp: %s dB%s\n", name.c_str(), p.image.c_str(), p.format.c_str(),
+    const std::string bp_text = p.bp ? ", BP off " + fixed(p.psnr_bp_off, 2) + " dB (model bits), " +
+                                           std::to_string(p.bp_groups) + " BP groups"
+                                     : "";
+    std::printf("MEASURE %s psnr %s %s %d-bit %s bpp: %s dB%s%s\n", name.c_str(), p.image.c_str(), p.format.c_str(),
                 p.bpc, fixed(p.bpp16 / 16.0, 2).c_str(), fixed(p.psnr, 2).c_str(),
-                below ? (" (below " + fixed(p.target, 0) + ")").c_str() : "");
+                below ? (" (below " + fixed(p.target, 0) + ")").c_str() : "", bp_text.c_str());
     Mean& m = means[p.format + " " + std::to_string(p.bpc) + "-bit " + fixed(p.bpp16 / 16.0, 2) + " bpp"];
     ++m.frames;
     m.target = std::max(m.target, p.target);
@@ -374,12 +380,23 @@ int main(int argc, char** argv) {
       m.sum += p.psnr;
       ++m.finite;
     }
+    if (p.bp) {
+      ++m.bp_frames;
+      if (!std::isinf(p.psnr_bp_off)) {
+        m.off_sum += p.psnr_bp_off;
+        ++m.off_finite;
+      }
+    }
   }
   for (const auto& kv : means) {
     const Mean& m = kv.second;
     std::printf("MEASURE %s psnr mean %s over %d finite of %d frames: %s dB (%s)\n", name.c_str(), kv.first.c_str(),
                 m.finite, m.frames, m.finite ? fixed(m.sum / m.finite, 2).c_str() : "inf",
                 m.target > 0 ? ("target " + fixed(m.target, 0)).c_str() : "no target");
+    if (m.bp_frames == m.frames)
+      std::printf("MEASURE %s psnr mean %s with BP off (model bits) over %d finite of %d frames: %s dB\n",
+                  name.c_str(), kv.first.c_str(), m.off_finite, m.frames,
+                  m.off_finite ? fixed(m.off_sum / m.off_finite, 2).c_str() : "inf");
   }
   return pass ? 0 : 1;
 }

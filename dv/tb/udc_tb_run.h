@@ -25,6 +25,9 @@ struct PsnrFigure {
   std::string format;  // sampling and colour space
   double target = 0;   // dB, 0 for none
   double psnr = 0;     // dB, infinity when lossless
+  bool bp = false;     // BP enabled in 4:4:4
+  long bp_groups = 0;  // BP groups in the decoded RTL bits
+  double psnr_bp_off = 0;  // dB, the model's bits for the same set with BP off
 };
 
 struct RunReport {

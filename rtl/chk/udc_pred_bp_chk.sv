@@ -9,6 +9,8 @@ module udc_pred_bp_chk
     input udc_sgroup_t                     ife_bp_group,
     input logic                            lbuf_bp_above_valid,
     input udc_pixel_t    [AboveWindow-1:0] lbuf_bp_above,
+    input logic                            rc_bp_qp_valid,
+    input logic          [        QpW-1:0] rc_bp_qp,
     input logic                            bp_front_dec_valid,
     input udc_bp_dec_t                     bp_front_dec
 );
@@ -16,6 +18,8 @@ module udc_pred_bp_chk
   localparam int unsigned MaxGroups = (MaxSliceWidth + GroupPix - 1) / GroupPix;
   localparam int unsigned MaxBpCode = BpMaxVector - BpMinVector;
   localparam int unsigned WindowLeft = 2;  // window entry of position i
+  localparam int unsigned QpLatency = 1 + RcQpLatency;  // group to its QP
+  localparam int unsigned BiasSteps = 16;
 
   // RESET SEEN
   // Flops start random, so no property is evaluated before the first reset. The initial
@@ -38,13 +42,15 @@ module udc_pred_bp_chk
   logic unused_fields;
   assign unused_fields = ^{in_cfg, ife_bp_group};
 
-  // SOURCE AND WINDOWS OF THE LINE
-  // The reference keeps the real source pixels by position and every group's window by
-  // group number, and decides from them with the costs written out as sums.
+  // SOURCE, WINDOWS AND QPS OF THE LINE
+  // The reference keeps the real source pixels by position and every group's window and QP
+  // by group number, and decides from them with the costs written out as sums.
   udc_pixel_t                               source_q            [MaxSliceWidth];
   udc_pixel_t [AboveWindow-1:0]             window_q            [    MaxGroups];
   logic       [LbufLatency-1:0][GroupW-1:0] window_group_q;
   logic       [LbufLatency-1:0]             window_first_line_q;
+  logic       [        QpW-1:0]             qp_q                [    MaxGroups];
+  logic       [  QpLatency-1:0][GroupW-1:0] qp_group_q;
 
   always_ff @(posedge clk) begin
     if (ife_bp_group_valid) begin
@@ -59,20 +65,31 @@ module udc_pred_bp_chk
     if (lbuf_bp_above_valid) begin
       window_q[window_group_q[LbufLatency-1]] <= lbuf_bp_above;
     end
+    qp_group_q <= {qp_group_q[QpLatency-2:0], ife_bp_group.tag.group};
+    if (rc_bp_qp_valid) begin
+      qp_q[qp_group_q[QpLatency-1]] <= rc_bp_qp;
+    end
   end
 
   function automatic int abs_diff(input int x, input int y);
     return (x > y) ? x - y : y - x;
   endfunction
 
-  function automatic udc_bp_dec_t reference_dec(input int k, input logic first_line);
-    udc_bp_dec_t dec;
+  // Whether the smallest SADbp of group k - 2 wins over SADmap, and its vector code
+  typedef struct packed {
+    logic                 won;
+    logic [BpVectorW-1:0] code;
+  } outcome_t;
+
+  function automatic outcome_t reference_outcome(input int k, input logic first_line);
+    outcome_t outcome;
     int i2;
     int best_sad;
     int best_vector;
     int map_sad;
-    dec = '0;
-    if (k < 2) return dec;
+    int bias;
+    outcome = '0;
+    if (k < 2) return outcome;
     i2 = GroupPix * (k - 2);
     best_sad = -1;
     best_vector = 0;
@@ -91,7 +108,7 @@ module udc_pred_bp_chk
         end
       end
     end
-    if (best_vector == 0) return dec;
+    if (best_vector == 0) return outcome;
     map_sad = 0;
     for (int j = 0; j < GroupPix; j++) begin
       for (int c = 0; c < NumComp; c++) begin
@@ -109,22 +126,40 @@ module udc_pred_bp_chk
         map_sad += abs_diff(int'(source_q[i2+j][c]), pred);
       end
     end
-    if (best_sad < map_sad) begin
-      dec.use_bp = 1'b1;
-      dec.vector_code = BpVectorW'(best_vector - BpMinVector);
-    end
-    return dec;
+    bias = BiasSteps * (2 ** (int'(qp_q[k-2]) / 2));
+    outcome.won = best_sad + bias < map_sad;
+    outcome.code = BpVectorW'(best_vector - BpMinVector);
+    return outcome;
   endfunction
 
+  // Entry after two wins in a row with one vector, exit at the first loss, cleared at
+  // groups 0 and 1 of a line
+  outcome_t                 outcome_d;
+  logic                     ref_on_d;
   udc_bp_dec_t              reference_d;
   udc_bp_dec_t              reference_q;
   logic                     considered_q;
   logic        [GroupW-1:0] group_q;
+  outcome_t                 ref_last_q;
+  logic                     ref_on_q;
 
   always_comb begin
+    outcome_d = reference_outcome(int'(ife_bp_group.tag.group), ife_bp_group.tag.first_line);
+    ref_on_d = outcome_d.won && (ref_on_q || (ref_last_q.won && ref_last_q.code == outcome_d.code));
     reference_d = '0;
-    if (ife_bp_group_valid) begin
-      reference_d = reference_dec(int'(ife_bp_group.tag.group), ife_bp_group.tag.first_line);
+    if (ife_bp_group_valid && ref_on_d) begin
+      reference_d.use_bp = 1'b1;
+      reference_d.vector_code = outcome_d.code;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_last_q <= '0;
+      ref_on_q   <= 1'b0;
+    end else if (ife_bp_group_valid) begin
+      ref_last_q <= outcome_d;
+      ref_on_q   <= ref_on_d;
     end
   end
 
@@ -142,6 +177,17 @@ module udc_pred_bp_chk
       ife_bp_group_valid, BpDecLatency
   ))
   else $error("BP decision not one cycle after its group");
+
+  qp_timing_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rc_bp_qp_valid == $past(
+      ife_bp_group_valid, QpLatency
+  ))
+  else $error("QP not three cycles after its group");
+
+  qp_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    rc_bp_qp_valid |-> int'(rc_bp_qp) <= 2 * (InSampleW - 1))
+  else $error("QP %0d above the largest QPmax", rc_bp_qp);
 
   window_timing_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)

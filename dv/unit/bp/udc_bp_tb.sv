@@ -9,6 +9,8 @@ module udc_bp_tb
     input  udc_sgroup_t                     ife_bp_group,
     input  logic                            lbuf_bp_above_valid,
     input  udc_pixel_t    [AboveWindow-1:0] lbuf_bp_above,
+    input  logic                            rc_bp_qp_valid,
+    input  logic          [        QpW-1:0] rc_bp_qp,
     output logic                            bp_front_dec_valid,
     output udc_bp_dec_t                     bp_front_dec,
     output logic          [           15:0] tb_cfg_bits,
@@ -28,6 +30,8 @@ module udc_bp_tb
       .ife_bp_group       (ife_bp_group),
       .lbuf_bp_above_valid(lbuf_bp_above_valid),
       .lbuf_bp_above      (lbuf_bp_above),
+      .rc_bp_qp_valid     (rc_bp_qp_valid),
+      .rc_bp_qp           (rc_bp_qp),
       .bp_front_dec_valid (bp_front_dec_valid),
       .bp_front_dec       (bp_front_dec)
   );

@@ -45,7 +45,7 @@ std::vector<Scenario> scenarios() {
   list.push_back({"bp_rgb8_l20",
                   {bp_config(20, 8, false, 8, 3), bp_config(16, 8, false, 8, 2)},
                   {false, false},
-                  {0, 1, 1, 0, 1},
+                  {0, 1, 1, 0, 1, 0, 1, 1, 0, 1, 0, 1, 1, 0, 1, 0, 1, 1, 0, 1, 0, 1, 1, 0, 1, 0, 1, 1, 0, 1},
                   Lines::Mixed,
                   15,
                   80,
@@ -58,7 +58,7 @@ std::vector<Scenario> scenarios() {
                   15,
                   70,
                   false});
-  // Two-level samples make equal costs common.
+  // Two-level samples in short periods make equal costs common.
   list.push_back({"bp_ties",
                   {bp_config(64, 8, false, 8, 2), bp_config(148, 10, true, 8, 2)},
                   {false, false},
@@ -100,9 +100,13 @@ struct Group {
   long index = 0;
   std::array<udc::Pixel, udc::kGroupPix> src{};
   std::array<udc::Pixel, udc::kAboveWindow> above{};
+  int qp = 0;
   bool use = false;
   int vector = 0;
 };
+
+// The QP of a group arrives three cycles after the group, as from the rate controller.
+constexpr int kQpDelay = 3;
 
 class BpTest {
  public:
@@ -116,6 +120,7 @@ class BpTest {
   void code_slice(int set, int row, int rows, const udc::Picture& pic);
   std::vector<udc::Pixel> make_line(const udc::Format& fmt, int length, const udc::Picture& pic, int y);
   udc::Pixel random_colour(const udc::Format& fmt);
+  int random_qp(int qp_max);
   void count(const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on);
   void drive_idle();
   void check_dec(uint64_t cycle, long index);
@@ -134,6 +139,9 @@ class BpTest {
   long first_line_chosen_ = 0;
   long vector_ties_ = 0;
   long map_ties_ = 0;
+  long bias_ties_ = 0;
+  long biased_ = 0;
+  long held_ = 0;
   long gated_ = 0;
   int next_period_ = udc::kBpMinVector;
 };
@@ -164,10 +172,22 @@ std::vector<udc::Pixel> BpTest::make_line(const udc::Format& fmt, int length, co
       break;
     }
     case Lines::Binary: {
+      // luma levels one bias apart at QP 0, so that the decision meets its boundary
       udc::Pixel low = random_colour(fmt);
-      for (int i = 0; i < length; ++i)
-        for (int c = 0; c < udc::kNumComp; ++c)
-          line[i][c] = std::min(low[c] + static_cast<int>(rng_() % 2), (1 << fmt.cbd[c]) - 1);
+      low[0] = std::min(low[0], (1 << fmt.cbd[0]) - 1 - udc::bp_bias(0));
+      udc::Pixel high = low;
+      high[0] += udc::bp_bias(0);
+      int x = 0;
+      while (x < length) {
+        const int period = udc::kBpMinVector + static_cast<int>(rng_() % 8);
+        const uint32_t pattern = static_cast<uint32_t>(rng_());
+        const int end = std::min(length, x + 24 + static_cast<int>(rng_() % 60));
+        for (int i = x; i < end; ++i) {
+          const bool bit = ((pattern >> ((i - x) % period)) & 1) != (rng_() % 16 == 0);
+          line[i] = bit ? high : low;
+        }
+        x = end;
+      }
       break;
     }
     default: {
@@ -183,6 +203,12 @@ std::vector<udc::Pixel> BpTest::make_line(const udc::Format& fmt, int length, co
     }
   }
   return line;
+}
+
+// Mostly low QPs, under which BP can win against its bias, and now and then any QP
+int BpTest::random_qp(int qp_max) {
+  if (rng_() % 4 == 0) return static_cast<int>(rng_() % (qp_max + 1));
+  return static_cast<int>(rng_() % 5);
 }
 
 // Costs are recounted here for coverage only, the decision itself is the model's.
@@ -227,7 +253,11 @@ void BpTest::count(const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on)
       sad_map += std::abs(in.src[udc::kBpMaxVector + j][c] - pred);
     }
   }
+  const int bias = udc::bp_bias(in.qp);
   if (best == sad_map) ++map_ties_;
+  if (best + bias == sad_map) ++bias_ties_;
+  if (best < sad_map && best + bias >= sad_map) ++biased_;
+  if (best + bias < sad_map && !choice.use) ++held_;
 }
 
 void BpTest::code_slice(int set, int row, int rows, const udc::Picture& pic) {
@@ -243,6 +273,8 @@ void BpTest::code_slice(int set, int row, int rows, const udc::Picture& pic) {
   std::vector<udc::Pixel> line;
   std::vector<udc::Pixel> above_line(L);
   for (int l = 0; l < cfg.slice_height; ++l) {
+    udc::BpState state;
+    std::vector<int> line_qp(drv.G);
     // the line above is the previous source line, off by a little as a reconstruction is
     if (l > 0) {
       for (int x = 0; x < L; ++x)
@@ -257,6 +289,8 @@ void BpTest::code_slice(int set, int row, int rows, const udc::Picture& pic) {
       Group g;
       g.tag = tags[n];
       g.index = static_cast<long>(groups_.size());
+      g.qp = random_qp(drv.qp_max);
+      line_qp[k] = g.qp;
       for (int j = 0; j < udc::kGroupPix; ++j) g.src[j] = line[udc::kGroupPix * k + j];
       for (int d = 0; d < udc::kAboveWindow; ++d) {
         const int pos = std::clamp(udc::kGroupPix * k - udc::kAboveOffset + d, 0, L - 1);
@@ -275,7 +309,8 @@ void BpTest::code_slice(int set, int row, int rows, const udc::Picture& pic) {
       if (l > 0)
         for (int t = 0; t < udc::kGroupPix + 1; ++t) in.above[t] = above_line[std::clamp(i2 - 1 + t, 0, L - 1)];
       for (int c = 0; c < udc::kNumComp; ++c) in.mid[c] = udc::midpoint(fmt, c);
-      const udc::BpChoice choice = udc::bp_decide(in);
+      if (k >= 2) in.qp = line_qp[k - 2];
+      const udc::BpChoice choice = udc::bp_decide(in, state);
       g.use = choice.use && bp_on;
       g.vector = choice.vector;
       count(in, choice, bp_on);
@@ -299,6 +334,7 @@ void BpTest::build() {
 void BpTest::drive_idle() {
   top_->ife_bp_group_valid = 0;
   top_->lbuf_bp_above_valid = 0;
+  top_->rc_bp_qp_valid = 0;
 }
 
 // DECISION CHECK
@@ -347,6 +383,10 @@ void BpTest::coverage() {
     if (first_line_chosen_ == 0) missing.push_back("a BP decision on a first line");
     if (sc_.lines == Lines::Binary && vector_ties_ == 0) missing.push_back("equal costs of two vectors");
     if (sc_.lines != Lines::Periodic && map_ties_ == 0) missing.push_back("SADbp equal to SADmap");
+    if ((sc_.lines == Lines::Binary || sc_.lines == Lines::Mixed) && bias_ties_ == 0)
+      missing.push_back("SADbp and bias equal to SADmap");
+    if (biased_ == 0) missing.push_back("a SADbp win lost to the bias");
+    if (held_ == 0) missing.push_back("a win held back for entry");
   }
   if (gated_set && gated_ == 0) missing.push_back("decision held low by the set");
   if (missing.empty()) return;
@@ -388,12 +428,13 @@ int BpTest::run() {
   long next = 0;
   long earliest = static_cast<long>(clock_.cycle());
   std::map<uint64_t, long> window_due;
+  std::map<uint64_t, long> qp_due;
   std::map<uint64_t, long> dec_due;
   const uint64_t limit = args_.max_cycles ? args_.max_cycles : static_cast<uint64_t>(total) * 40 + 5000;
   Bits group_bits(kTagBits + udc::kGroupPix * kPixelBits);
   Bits window_bits(udc::kAboveWindow * kPixelBits);
 
-  while (next < total || !dec_due.empty() || !window_due.empty()) {
+  while (next < total || !dec_due.empty() || !window_due.empty() || !qp_due.empty()) {
     const uint64_t cycle = clock_.cycle();
     if (cycle > limit) {
       verdict_.error(cycle, "watchdog");
@@ -409,6 +450,7 @@ int BpTest::run() {
       to_port(top_->ife_bp_group, group_bits);
       dec_due[cycle + 1] = next;
       window_due[cycle + 2] = next;
+      qp_due[cycle + kQpDelay] = next;
 
       // front-end cadence, with the shortest line change most of the time
       earliest = static_cast<long>(cycle) + group_spacing(g.tag.group, sc_.short_percent, sc_.gap_percent, rng_);
@@ -423,6 +465,14 @@ int BpTest::run() {
       top_->lbuf_bp_above_valid = 1;
       to_port(top_->lbuf_bp_above, window_bits);
       window_due.erase(window);
+    }
+
+    // QP
+    auto qp = qp_due.find(cycle);
+    if (qp != qp_due.end()) {
+      top_->rc_bp_qp_valid = 1;
+      top_->rc_bp_qp = groups_[qp->second].qp;
+      qp_due.erase(qp);
     }
 
     clock_.settle();
@@ -443,7 +493,9 @@ int BpTest::run() {
   if (!verdict_.failed()) coverage();
 
   verdict_.note(std::to_string(total) + " groups, " + std::to_string(chosen_) + " BP, " +
-                std::to_string(vector_ties_) + " vector ties, " + std::to_string(map_ties_) + " ties with MAP");
+                std::to_string(vector_ties_) + " vector ties, " + std::to_string(map_ties_) + " ties with MAP, " +
+                std::to_string(bias_ties_) + " ties at the bias, " +
+                std::to_string(biased_) + " lost to the bias, " + std::to_string(held_) + " held for entry");
   return verdict_.finish();
 }
 

@@ -227,6 +227,7 @@ void LoopTest::code_frame(size_t f) {
     udc::RateController rc(cfg, drv, plan);
     for (int l = 0; l < cfg.slice_height; ++l) {
       ctx.start_line();
+      udc::BpState bp_state;
       const int y = row * cfg.slice_height + l;
       for (int k = 0; k < drv.G; ++k) {
         const int n = l * drv.G + k;
@@ -258,7 +259,11 @@ void LoopTest::code_frame(size_t f) {
         }
         e.flat = in.flat;
         e.qp = in.qp;
-        if (drv.bp_on) in.bp = udc::bp_decide(bp_input(fmt, coded, ctx, cfg.slice_width, y, l, k));
+        if (drv.bp_on) {
+          udc::BpIn bp_in = bp_input(fmt, coded, ctx, cfg.slice_width, y, l, k);
+          if (k >= 2) bp_in.qp = groups_[groups_.size() - 2].qp;
+          in.bp = udc::bp_decide(bp_in, bp_state);
+        }
         e.out = udc::code_group(fmt, in);
         if (spec.qps == Qps::Model) rc.report_size(n, e.out.size);
         ctx.finish_group(n, e.out);
