@@ -721,10 +721,11 @@ smallest vector on equal cost. Group ``n - 2`` wins when::
 
     SADbp(best) + (16 << (QP(n - 2) >> 1)) < SADmap
 
-The bias is 16 luma quantization steps at the QP of group ``n - 2``. It stands
-for the 5 or 10 mode bits that a BP group spends beyond MAP, which at the rate
-that selects that QP cost about as much as the residual that BP saves. A group
-``n - 2`` that has no allowed vector does not win.
+The bias is 16 luma quantization steps at the QP of group ``n - 2`` and stands
+for the 5 or 10 mode bits that a BP group spends beyond MAP. We chose 16 from
+model runs of the RGB frames of ``corpus_8bpp`` with biases from 0 to 32 steps,
+so those frames are no independent check of it. A group ``n - 2`` that has no
+allowed vector does not win.
 
 The decision also keeps one bit ``on`` per line, clear at the start of the
 line. Group ``n`` uses BP, with the best vector of group ``n - 2``, when group
@@ -736,10 +737,9 @@ to 30 vectors beats ``SADmap`` on noise by chance, and the group pays the mode
 bits for a prediction no better than MAP. Two groups in a row with one vector
 also let most BP groups use the repeat code.
 
-A BP group codes ``10 111`` when its vector equals the last BP vector of the
-line, else ``10 110`` and the vector. A group that BP was chosen for and that is
-coded in another mode is not a BP group for this rule, and it does not change
-``on``.
+``on`` follows the decision, whichever mode the group is then coded in. A
+group coded in BP mode codes ``10 111`` when its vector equals the vector of
+the last group of the line coded in BP mode, else ``10 110`` and the vector.
 
 Framing errors
 --------------
