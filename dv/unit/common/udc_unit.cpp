@@ -220,6 +220,7 @@ Content content_from_name(const std::string& name) {
   if (name == "flat") return Content::Flat;
   if (name == "edges") return Content::Edges;
   if (name == "extremes") return Content::Extremes;
+  if (name == "periodic") return Content::Periodic;
   throw std::invalid_argument("unknown content " + name);
 }
 
@@ -250,6 +251,13 @@ udc::Picture make_picture(const udc::Config& cfg, Content kind, std::mt19937_64&
     }
     p.noise = 1 << (rng() % (cfg.bpc - 2));
   }
+  // Periodic content repeats one motif of 3 to 32 colours along every band of four lines.
+  const int bands = (cfg.pic_height + 3) / 4;
+  std::vector<std::vector<udc::Pixel>> motifs(kind == Content::Periodic ? static_cast<size_t>(bands) : 0);
+  for (std::vector<udc::Pixel>& motif : motifs) {
+    motif.resize(3 + rng() % 30);
+    for (udc::Pixel& p : motif) p = {any(rng), any(rng), any(rng)};
+  }
   for (int y = 0; y < cfg.pic_height; ++y) {
     for (int x = 0; x < cfg.pic_width; ++x) {
       udc::Pixel v{};
@@ -260,6 +268,11 @@ udc::Picture make_picture(const udc::Config& cfg, Content kind, std::mt19937_64&
           case Content::Flat: s = (top / 3) + ((x / 40) % 2) * (1 << (cfg.bpc - 6)); break;
           case Content::Edges: s = ((x / 3 + y / 2 + c) % 3 == 0) ? top : (((x + y) % 5 == 0) ? 0 : top / 2); break;
           case Content::Extremes: s = (rng() % 2) ? top : 0; break;
+          case Content::Periodic: {
+            const std::vector<udc::Pixel>& motif = motifs[static_cast<size_t>(y / 4)];
+            s = motif[static_cast<size_t>(x) % motif.size()][c];
+            break;
+          }
           case Content::Natural: {
             const PatchKind& p = patches[static_cast<size_t>(y / patch) * px + x / patch];
             const int lx = x % patch;

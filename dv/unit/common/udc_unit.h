@@ -168,7 +168,7 @@ std::vector<Tag> slice_tags(const udc::Derived& drv, const udc::SlicePlan& plan,
                             int slice_rows);
 
 // PICTURES
-enum class Content { Natural, Noise, Flat, Edges, Extremes };
+enum class Content { Natural, Noise, Flat, Edges, Extremes, Periodic };
 Content content_from_name(const std::string& name);
 udc::Picture make_picture(const udc::Config& cfg, Content kind, std::mt19937_64& rng);
 

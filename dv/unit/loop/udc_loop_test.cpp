@@ -118,7 +118,9 @@ std::vector<Scenario> scenarios() {
                   {{0, with_bp(make_config(64, 10, 128, false, 8, 2)), Qps::Model, Content::Edges},
                    {1, with_bp(with_ich(make_config(100, 8, 160, true, 8, 2))), Qps::Walk, Content::Natural},
                    {0, with_bp(make_config(64, 10, 128, false, 8, 2)), Qps::Random, Content::Natural},
-                   {1, with_bp(make_config(1024, 12, 192, false, 8, 1)), Qps::Model, Content::Edges}},
+                   {1, with_bp(make_config(1024, 12, 192, false, 8, 1)), Qps::Model, Content::Edges},
+                   {0, with_bp(make_config(64, 10, 128, false, 8, 2)), Qps::Model, Content::Periodic},
+                   {1, with_bp(with_ich(make_config(100, 8, 160, true, 8, 2))), Qps::Walk, Content::Periodic}},
                   10,
                   80});
   // Subsampled chroma: one chroma unit in most groups, two in the last group of odd G.
