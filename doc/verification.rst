@@ -56,7 +56,9 @@ fails, because it did not exercise what it was written for.
 The design's bytes are also compared with the model encoder's. The testbench
 measures input stall cycles, the cycle of every output beat, every group's
 departure against its deadline ``D`` and the PSNR of the model's decoding
-against the source (ffmpeg's psnr filter). The design is built with its bound
+against the source (ffmpeg's psnr filter). For a set with BP enabled in 4:4:4
+it also prints the number of BP groups and the PSNR of the model encoder's own
+bits for the same set with BP off, decoded by the model. The design is built with its bound
 checkers, assertions on and a random initial state. An assertion failure fails
 its test.
 
