@@ -58,9 +58,9 @@ measures input stall cycles, the cycle of every output beat, every group's
 departure against its deadline ``D`` and the PSNR of the model's decoding
 against the source (ffmpeg's psnr filter). For a set with BP enabled in 4:4:4
 it also prints the number of BP groups and the PSNR of the model encoder's own
-bits for the same set with BP off, decoded by the model. The design is built with its bound
-checkers, assertions on and a random initial state. An assertion failure fails
-its test.
+bits for the same set with BP off, decoded by the model. The design is built
+with its bound checkers, assertions on and a random initial state. An
+assertion failure fails its test.
 
 Tests are the case files in ``dv/tests/cases`` plus random seeds and the
 unit tests. ``random_1`` to ``random_4`` draw 4:4:4 with the tools off, and
