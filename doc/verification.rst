@@ -56,9 +56,11 @@ fails, because it did not exercise what it was written for.
 The design's bytes are also compared with the model encoder's. The testbench
 measures input stall cycles, the cycle of every output beat, every group's
 departure against its deadline ``D`` and the PSNR of the model's decoding
-against the source (ffmpeg's psnr filter). The design is built with its bound
-checkers, assertions on and a random initial state. An assertion failure fails
-its test.
+against the source (ffmpeg's psnr filter). For a set with BP enabled in 4:4:4
+it also prints the number of BP groups and the PSNR of the model encoder's own
+bits for the same set with BP off, decoded by the model. The design is built
+with its bound checkers, assertions on and a random initial state. An
+assertion failure fails its test.
 
 Tests are the case files in ``dv/tests/cases`` plus random seeds and the
 unit tests. ``random_1`` to ``random_4`` draw 4:4:4 with the tools off, and
@@ -227,7 +229,8 @@ the model's history search and update) and block prediction (``dv/unit/bp``,
 against the model's BP decision). The history and BP benches fail a run that
 never reached one of their listed cases (every index range, a hit at every QP,
 padded groups, two and three equal colours in a group; every vector from 3 to
-32, ties, equal BP and MAP costs, first lines and gating).
+32, ties, equal BP and MAP costs, costs that meet at the bias, a win lost to
+the bias, a win held back for entry, first lines and gating).
 
 Three scenarios are written for one internal case each. The ports do not
 show the case, so we confirmed the reach once on a copy of ``rtl/`` with a

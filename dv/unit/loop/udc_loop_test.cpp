@@ -118,7 +118,9 @@ std::vector<Scenario> scenarios() {
                   {{0, with_bp(make_config(64, 10, 128, false, 8, 2)), Qps::Model, Content::Edges},
                    {1, with_bp(with_ich(make_config(100, 8, 160, true, 8, 2))), Qps::Walk, Content::Natural},
                    {0, with_bp(make_config(64, 10, 128, false, 8, 2)), Qps::Random, Content::Natural},
-                   {1, with_bp(make_config(1024, 12, 192, false, 8, 1)), Qps::Model, Content::Edges}},
+                   {1, with_bp(make_config(1024, 12, 192, false, 8, 1)), Qps::Model, Content::Edges},
+                   {0, with_bp(make_config(64, 10, 128, false, 8, 2)), Qps::Model, Content::Periodic},
+                   {1, with_bp(with_ich(make_config(100, 8, 160, true, 8, 2))), Qps::Walk, Content::Periodic}},
                   10,
                   80});
   // Subsampled chroma: one chroma unit in most groups, two in the last group of odd G.
@@ -227,6 +229,7 @@ void LoopTest::code_frame(size_t f) {
     udc::RateController rc(cfg, drv, plan);
     for (int l = 0; l < cfg.slice_height; ++l) {
       ctx.start_line();
+      udc::BpState bp_state;
       const int y = row * cfg.slice_height + l;
       for (int k = 0; k < drv.G; ++k) {
         const int n = l * drv.G + k;
@@ -258,7 +261,11 @@ void LoopTest::code_frame(size_t f) {
         }
         e.flat = in.flat;
         e.qp = in.qp;
-        if (drv.bp_on) in.bp = udc::bp_decide(bp_input(fmt, coded, ctx, cfg.slice_width, y, l, k));
+        if (drv.bp_on) {
+          udc::BpIn bp_in = bp_input(fmt, coded, ctx, cfg.slice_width, y, l, k);
+          if (k >= 2) bp_in.qp = groups_[groups_.size() - 2].qp;
+          in.bp = udc::bp_decide(bp_in, bp_state);
+        }
         e.out = udc::code_group(fmt, in);
         if (spec.qps == Qps::Model) rc.report_size(n, e.out.size);
         ctx.finish_group(n, e.out);
