@@ -79,20 +79,24 @@ module udc_rc
     logic second_third;
     logic second_fourth;
     logic third_fourth;
+    rc_head_t least;
     first_second  = (first <= second);
     first_third   = (first <= third);
     first_fourth  = (first <= fourth);
     second_third  = (second <= third);
     second_fourth = (second <= fourth);
     third_fourth  = (third <= fourth);
+    // One exit, because Verilator counts no arm that ends in a return.
     if (first_second && first_third && first_fourth) begin
-      return first;
+      least = first;
     end else if (!first_second && second_third && second_fourth) begin
-      return second;
+      least = second;
     end else if (!first_third && !second_third && third_fourth) begin
-      return third;
+      least = third;
+    end else begin
+      least = fourth;
     end
-    return fourth;
+    return least;
   endfunction
 
   function automatic logic [IdxW-1:0] count_flags(input logic [NumThresholds-1:0] flags);
