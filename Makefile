@@ -18,7 +18,7 @@ SLANG_FLAGS := -Werror --top udc_top
 
 export BUILD SEED
 
-.PHONY: lint elab test mutants formal coverage synth pnr format format-check clean
+.PHONY: lint elab test mutants formal coverage synth gates pnr format format-check clean
 
 # A file list and every source it names must exist.
 define check_sources
@@ -75,6 +75,11 @@ coverage:
 
 synth:
 	FLOW_HOME=$(FLOW_HOME) syn/synth.sh $(TOP) $(DEFINES) $(addprefix -G,$(PARAMS))
+
+# Reads the netlist that make synth TOP=udc_top leaves.
+gates:
+	@test -f dv/gates/run.sh || { echo "GATES FAIL: dv/gates/run.sh is missing"; exit 1; }
+	FLOW_HOME=$(FLOW_HOME) bash dv/gates/run.sh
 
 PNR_SUMMARY = $(BUILD)/pnr/$(TOP)/reports/asap7/$(TOP)/base/udc_pnr.txt
 
