@@ -48,7 +48,7 @@ done
 # STIMULUS AND EXPECTED OUTPUT FROM THE MODEL
 make -s -C dv/model BUILD="$out/model" "$out/model/libudc_model.a" >"$out/model.log" 2>&1 ||
   fail "model build, see $out/model.log"
-g++ -std=c++17 -O2 -Wall -Wextra -Idv/model dv/gates/udc_gates_stim.cpp "$out/model/libudc_model.a" \
+g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Isw dv/gates/udc_gates_stim.cpp "$out/model/libudc_model.a" \
   -o "$out/udc_gates_stim" >>"$out/model.log" 2>&1 || fail "stimulus generator build, see $out/model.log"
 "$out/udc_gates_stim" "$out/stimulus.txt" "$out/expected.txt" || fail "stimulus generator"
 

@@ -5,7 +5,7 @@
 #include <string>
 #include <vector>
 
-#include "../../sw/udc_regs.h"
+#include "udc_regs.h"
 #include "udc_model.h"
 
 namespace {

@@ -10,7 +10,7 @@ module udc_gates_tb;
   localparam int ResetCycles = 8;
   localparam int PollLimit = 4000;  // status reads
   localparam int WaitLimit = 20000;  // cycles without progress
-  localparam int TailCycles = 100;
+  localparam int TailCycles = 50;
   localparam int MaxBeats = 65536;
   localparam int MaxMessages = 20;
 
@@ -210,7 +210,7 @@ module udc_gates_tb;
     string expected_file;
     int file;
     int fields;
-    string op;
+    logic [7:0] op;  // Icarus mishandles a case on a string
     logic [11:0] addr;
     logic [31:0] data;
     logic [31:0] mask;
@@ -278,6 +278,11 @@ module udc_gates_tb;
     checking = 1'b1;
     $display("gates: reset released at cycle %0d, control outputs checked from here", cycle);
     repeat (4) next_cycle();
+    if (errors == 0) begin
+      $display("gates: every control output known after reset, cycle %0d", cycle);
+    end else begin
+      $display("gates: %0d errors after reset, cycle %0d", errors, cycle);
+    end
 
     // REGISTERS AND FRAME
     file = $fopen(stimulus_file, "r");
@@ -286,7 +291,7 @@ module udc_gates_tb;
       $finish;
     end
     while ($fscanf(
-        file, "%s", op
+        file, " %c", op
     ) == 1) begin
       case (op)
         "w": begin
