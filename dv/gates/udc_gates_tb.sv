@@ -13,6 +13,7 @@ module udc_gates_tb;
   localparam int TailCycles = 50;
   localparam int MaxBeats = 65536;
   localparam int MaxMessages = 20;
+  localparam int ProgressCycles = 100;
 
   logic                clk;
   logic                rst_n;
@@ -129,8 +130,14 @@ module udc_gates_tb;
     end
   end
 
+  // The log is flushed, so that a run stopped by its time-out still shows how far it got.
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (cycle % ProgressCycles == 0) begin
+      $display("gates: cycle %0d, %0d of %0d output beats, %0d errors", cycle, out_count,
+               expect_count, errors);
+      $fflush();
+    end
   end
 
   // Bytes outside tkeep are not compared.
