@@ -31,9 +31,9 @@ done
 mkdir -p "$out/cells"
 
 # CELL MODELS
-# Icarus runs without specify blocks, so their delays and checks are already ignored. The
-# copy also drops the gates that only feed the checks' conditions, which halves the run
-# time. Each cell's function and UDPs stay as the platform has them.
+# Without -gspecify Icarus ignores the specify blocks anyway. The copy also drops the gates
+# that only feed the timing checks, which halved the run time of a unit netlist, and keeps
+# every function and UDP as the platform has it.
 sim_cells=()
 for model in "${cell_models[@]}"; do
   copy=$out/cells/$(basename "$model")
@@ -61,7 +61,7 @@ if grep -qE '^\s*fake(ram|regfile)' "$out/udc_top_sim.v"; then
   fail "macros in $netlist without a model: $(grep -oE '^\s*fake\S+' "$out/udc_top_sim.v" | sort -u | xargs)"
 fi
 macros=$(grep -cE '^\s*udc_gates_(sram|regfile) ' "$out/udc_top_sim.v")
-echo "gates: $netlist, $macros macro instances bound to behavioural models"
+echo "gates: $netlist, $macros macro instantiations bound to behavioural models"
 
 # SIMULATION
 echo "gates: compiling with iverilog"
@@ -77,7 +77,7 @@ echo "gates: running, log in $out/sim.log"
 timeout "$timeout" /usr/bin/time -f "gates: run %e s, %M KB" vvp -n "$out/udc_gates.vvp" \
   +stimulus="$out/stimulus.txt" +expected="$out/expected.txt" >"$out/sim.log" 2>&1
 status=$?
-grep -E '^(gates|GATES)' "$out/sim.log"
+grep -E '^(gates|GATES)' "$out/sim.log" | grep -vE '^gates: cycle [0-9]+, '
 [[ $status -eq 124 ]] && fail "simulation timed out after $timeout s"
 [[ $status -eq 0 ]] || fail "vvp stopped with status $status, see $out/sim.log"
 grep -q '^GATES PASS' "$out/sim.log" || fail "no pass line in $out/sim.log"
