@@ -10,7 +10,9 @@ module udc_smux_chk
     localparam int FifoPtrW = $clog2(FifoWords) + 1,
     localparam int LenPtrW = $clog2(LenDepth) + 1,
     localparam int StepPtrW = $clog2(StepDepth) + 1,
-    localparam int Lanes = 4
+    localparam int Lanes = 4,
+    localparam int LenEntryW = 2 + NumSubstreams * SsLenW,  // set, slice-last, lengths
+    localparam int StepEntryW = 1 + NumSubstreams * 4  // last, words
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -45,7 +47,21 @@ module udc_smux_chk
     input logic          [        Lanes-1:0]               lane_valid,
     input logic          [        Lanes-1:0][         1:0] lane_sub,
     input logic          [NumSubstreams-1:0]               done_q,
-    input logic          [NumSubstreams-1:0]               sub_last_hit
+    input logic          [NumSubstreams-1:0]               sub_last_hit,
+    input logic          [      LenPtrW-1:0]               lq_wr_q,
+    input logic          [      LenPtrW-1:0]               lq_rd_q,
+    input logic          [    LenEntryW-1:0]               lq_mem        [LenDepth],
+    input logic          [     StepPtrW-1:0]               sq_rd_q,
+    input logic          [   StepEntryW-1:0]               sq_even       [StepDepth/2],
+    input logic          [   StepEntryW-1:0]               sq_odd        [StepDepth/2],
+    input logic          [   StepEntryW-1:0]               sq_head_q,
+    input logic          [   StepEntryW-1:0]               sq_next_q,
+    input logic          [NumSubstreams-1:0][         3:0] funnel_q,
+    input logic          [NumSubstreams-1:0][         3:0] hold_words_q,
+    input logic          [    MuxDelayW-1:0]               set_mux_delay [2],
+    input logic          [       MaxSeW-1:0]               set_max_se    [2],
+    input logic          [NumSubstreams-1:0]               set_active    [2],
+    input logic          [              3:0]               set_init_words[2]
 );
 
   localparam int StallLimit = 32;  // cycles a planned step may wait for its words
@@ -396,6 +412,328 @@ module udc_smux_chk
       order_wr_q - order_rd_q < (OrderPtrW + 1)'(OrderDepth - 1))
   else $error("request order reference full");
 
+  // REQUEST ENGINE AGAINST THE ORDER REFERENCE
+  // Each group in the length queue is kept here with the reference funnels before it and the
+  // reference slot of its step. These are the invariants of the multiplexer's order proof: the
+  // queued lengths, the engine, the held step and the step queue are what the reference says.
+  localparam int SlotW = $clog2(LenDepth);
+
+  logic [NumSubstreams-1:0][OrderFunnelW-1:0] group_funnel_q[LenDepth];
+  logic [         OrderPtrW:0]                group_ref_q   [LenDepth];
+  logic                                       group_first_q [LenDepth];
+  logic [           MaxSeW-1:0]               group_max_se_q[LenDepth];
+  logic [                  1:0]               group_subs_q  [LenDepth];
+  logic [          LenPtrW-1:0]               group_wr_q;
+  logic [NumSubstreams-1:0][OrderFunnelW-1:0] order_before;
+
+  always_comb begin
+    for (int sub = 0; sub < NumSubstreams; sub++) begin
+      order_before[sub] = order_open_q ? order_funnel_q[sub] :
+          OrderFunnelW'(order_init.words[sub]) << 4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ec_smux_len_valid) begin
+      group_funnel_q[group_wr_q[SlotW-1:0]] <= order_before;
+      group_ref_q[group_wr_q[SlotW-1:0]]    <= order_step_ptr;
+      group_first_q[group_wr_q[SlotW-1:0]]  <= !order_open_q;
+      group_max_se_q[group_wr_q[SlotW-1:0]] <= order_max_se;
+      group_subs_q[group_wr_q[SlotW-1:0]]   <= order_subs;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_wr_q <= '0;
+    end else if (ec_smux_len_valid) begin
+      group_wr_q <= group_wr_q + LenPtrW'(1);
+    end
+  end
+
+  // Groups from the head of the length queue
+  logic        [NumSubstreams-1:0][      SsLenW-1:0] group_len    [LenDepth];
+  logic                                              group_last   [LenDepth];
+  logic        [NumSubstreams-1:0][OrderFunnelW-1:0] group_funnel [LenDepth];
+  logic        [NumSubstreams-1:0][OrderFunnelW-1:0] group_refill [LenDepth];
+  order_words_t                                      group_words  [LenDepth];
+  logic                                              group_busy   [LenDepth];
+  logic        [         OrderPtrW:0]                group_ref    [LenDepth];
+  logic                                              group_first  [LenDepth];
+  logic        [           MaxSeW-1:0]               group_max_se [LenDepth];
+  logic        [                  1:0]               group_subs   [LenDepth];
+  logic                                              group_valid  [LenDepth];
+  logic        [         OrderPtrW:0]                design_ref;  // reference slot of the next queued step
+
+  for (genvar pos = 0; pos < LenDepth; pos++) begin : gen_group
+    logic [SlotW-1:0] slot;
+    logic [LenEntryW-1:0] entry;
+
+    assign slot = lq_rd_q[SlotW-1:0] + SlotW'(pos);
+    assign entry = lq_mem[slot];
+    assign group_last[pos] = entry[LenEntryW-2];
+    assign group_funnel[pos] = group_funnel_q[slot];
+    assign group_ref[pos] = group_ref_q[slot];
+    assign group_first[pos] = group_first_q[slot];
+    assign group_max_se[pos] = group_max_se_q[slot];
+    assign group_subs[pos] = group_subs_q[slot];
+    assign group_valid[pos] = LenPtrW'(pos) < lq_count;
+
+    always_comb begin
+      for (int sub = 0; sub < NumSubstreams; sub++) begin
+        logic [OrderFunnelW-1:0] left;
+        group_len[pos][sub] = entry[sub*SsLenW+:SsLenW];
+        left = group_funnel[pos][sub] - OrderFunnelW'(group_len[pos][sub]);
+        if ((2'(sub) < group_subs[pos]) && (left < OrderFunnelW'(group_max_se[pos]))) begin
+          group_words[pos][sub] = OrderWordsW'((OrderFunnelW'(group_max_se[pos]) - left +
+                                                OrderFunnelW'(MuxWordW - 1)) >> 4);
+        end else begin
+          group_words[pos][sub] = '0;
+        end
+        group_refill[pos][sub] = left + (OrderFunnelW'(group_words[pos][sub]) << 4);
+      end
+    end
+
+    assign group_busy[pos] = group_words[pos] != '0;
+  end
+
+  // From each group on, the next busy or slice-last group is the slice's last one, so the
+  // step queued before that group is the slice's last step.
+  logic group_to_end[LenDepth+1];
+
+  assign group_to_end[LenDepth] = 1'b0;
+
+  for (genvar pos = 0; pos < LenDepth; pos++) begin : gen_to_end
+    assign group_to_end[pos] = group_valid[pos] &&
+        (group_last[pos] || (!group_busy[pos] && group_to_end[pos+1]));
+  end
+
+  assign design_ref = (lq_count == '0) ? order_wr_q :
+      ((step_initial_q || hold_valid_q) ? group_ref[0] - 1'b1 : group_ref[0]);
+
+  order_group_count_a :
+  assert property (@(posedge clk) disable iff (!checking) group_wr_q == lq_wr_q)
+  else $error("length queue write count differs from the lengths seen");
+
+  for (genvar pos = 0; pos < LenDepth; pos++) begin : gen_group_check
+    logic range_ok;
+    logic [OrderPtrW:0] init_slot;
+
+    always_comb begin
+      range_ok = 1'b1;
+      for (int sub = 0; sub < NumSubstreams; sub++) begin
+        if (2'(sub) < group_subs[pos]) begin
+          range_ok &= (group_len[pos][sub] <= SsLenW'(group_max_se[pos])) &&
+              (group_funnel[pos][sub] >= OrderFunnelW'(group_max_se[pos])) &&
+              (group_funnel[pos][sub] <= OrderFunnelW'(group_max_se[pos]) +
+                                         OrderFunnelW'(MuxWordW - 1));
+        end else begin
+          range_ok &= (group_len[pos][sub] == '0) && (group_funnel[pos][sub] == '0);
+        end
+      end
+    end
+
+    assign init_slot = group_ref[pos] - 1'b1;
+
+    order_group_range_a :
+    assert property (@(posedge clk) disable iff (!checking) group_valid[pos] |->
+        range_ok && ((group_ref[pos] - order_rd_q) <= (order_wr_q - order_rd_q)) &&
+        ((design_ref - order_rd_q) <= (group_ref[pos] - order_rd_q)))
+    else $error("queued group %0d out of range or out of reference order", pos);
+
+    if (pos < LenDepth - 1) begin : gen_chain
+      order_group_chain_a :
+      assert property (@(posedge clk) disable iff (!checking) group_valid[pos+1] |->
+          (group_last[pos] ?
+           (group_first[pos+1] && (group_ref[pos+1] == group_ref[pos] + 1'b1)) :
+           (!group_first[pos+1] && (group_funnel[pos+1] == group_refill[pos]) &&
+            (group_ref[pos+1] == group_ref[pos] + (OrderPtrW + 1)'(group_busy[pos])))))
+      else $error("queued groups %0d and %0d do not follow the request rule", pos, pos + 1);
+    end
+
+    order_group_newest_a :
+    assert property (@(posedge clk) disable iff (!checking)
+        group_valid[pos] && (LenPtrW'(pos) == lq_count - LenPtrW'(1)) |->
+        (order_wr_q == group_ref[pos] + (OrderPtrW + 1)'(!group_last[pos] && group_busy[pos])) &&
+        (group_last[pos] || (order_funnel_q == group_refill[pos])))
+    else $error("newest queued group differs from the reference");
+
+    order_group_step_a :
+    assert property (@(posedge clk) disable iff (!checking)
+        group_valid[pos] && !group_last[pos] && group_busy[pos] |->
+        (order_q[group_ref[pos][OrderPtrW-1:0]].words == group_words[pos]) &&
+        (order_q[group_ref[pos][OrderPtrW-1:0]].last == group_to_end[pos+1]))
+    else $error("reference step of queued group %0d differs", pos);
+
+    order_group_init_a :
+    assert property (@(posedge clk) disable iff (!checking)
+        group_valid[pos] && group_first[pos] && ((pos != 0) || step_initial_q) |->
+        (order_q[init_slot[OrderPtrW-1:0]].words[0] ==
+         OrderWordsW'(group_funnel[pos][0] >> 4)) &&
+        (order_q[init_slot[OrderPtrW-1:0]].words[1] ==
+         OrderWordsW'(group_funnel[pos][1] >> 4)) &&
+        (order_q[init_slot[OrderPtrW-1:0]].words[2] ==
+         OrderWordsW'(group_funnel[pos][2] >> 4)) &&
+        (order_q[init_slot[OrderPtrW-1:0]].last == group_to_end[pos]))
+    else $error("reference initial step ahead of queued group %0d differs", pos);
+  end
+
+  // Engine state, funnels and held step
+  logic [LenPtrW-1:0] slice_ends;
+
+  always_comb begin
+    slice_ends = '0;
+    for (int pos = 0; pos < LenDepth; pos++) begin
+      slice_ends = slice_ends + LenPtrW'(group_valid[pos] && group_last[pos]);
+    end
+  end
+
+  order_engine_state_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      (step_initial_q || (lq_count != '0)) && (!order_open_q || (lq_count != '0)) &&
+      (!step_initial_q || (lq_count == '0) || group_first[0]) &&
+      (!hold_valid_q || (!step_initial_q && (lq_ends_q != '0))) &&
+      (step_initial_q || (lq_ends_q != '0) ||
+       (lq_count >= LenPtrW'(set_mux_delay[lq_mem[lq_rd_q[SlotW-1:0]][LenEntryW-1]]))) &&
+      (LenPtrW'(lq_ends_q) == slice_ends))
+  else $error("request engine state differs from the queued groups");
+
+  for (genvar sub = 0; sub < NumSubstreams; sub++) begin : gen_engine_funnel
+    order_engine_funnel_a :
+    assert property (@(posedge clk) disable iff (!checking)
+        !step_initial_q && (2'(sub) < group_subs[0]) |->
+        funnel_q[sub] == 4'(group_funnel[0][sub] - OrderFunnelW'(group_max_se[0])))
+    else $error("substream %0d: engine funnel differs from the reference", sub);
+  end
+
+  order_engine_tail_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      (lq_ends_q != '0) && !step_initial_q && !hold_valid_q |-> !group_to_end[0])
+  else $error("slice tail without a held step or a busy group ahead of its end");
+
+  order_engine_hold_a :
+  assert property (@(posedge clk) disable iff (!checking) hold_valid_q |->
+      (hold_words_q[0] == 4'(order_q[design_ref[OrderPtrW-1:0]].words[0])) &&
+      (hold_words_q[1] == 4'(order_q[design_ref[OrderPtrW-1:0]].words[1])) &&
+      (hold_words_q[2] == 4'(order_q[design_ref[OrderPtrW-1:0]].words[2])) &&
+      (step_total(order_q[design_ref[OrderPtrW-1:0]].words) != '0) &&
+      (order_q[design_ref[OrderPtrW-1:0]].last == group_to_end[0]))
+  else $error("held step differs from the reference");
+
+  order_mark_pending_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      ec_smux_len_valid && ec_smux_len.tag.slice_last |-> order_step_ptr != design_ref)
+  else $error("slice end marks a step already queued");
+
+  // Step queue: the reference's steps, the head less the words taken
+  function automatic logic same_step(input logic [StepEntryW-1:0] queued, input logic last,
+                                     input order_words_t words);
+    return (queued[StepEntryW-1] == last) && (queued[3:0] == 4'(words[0])) &&
+        (queued[7:4] == 4'(words[1])) && (queued[11:8] == 4'(words[2]));
+  endfunction
+
+  function automatic order_words_t step_rest(input order_words_t words,
+                                             input logic [OrderSumW-1:0] taken);
+    order_words_t rest;
+    logic [OrderSumW-1:0] skip;
+    skip = taken;
+    for (int sub = 0; sub < NumSubstreams; sub++) begin
+      if (skip >= OrderSumW'(words[sub])) begin
+        rest[sub] = '0;
+        skip      = skip - OrderSumW'(words[sub]);
+      end else begin
+        rest[sub] = words[sub] - OrderWordsW'(skip);
+        skip      = '0;
+      end
+    end
+    return rest;
+  endfunction
+
+  order_step_queue_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      ((OrderPtrW + 1)'(sq_count) == design_ref - order_rd_q) &&
+      ((design_ref - order_rd_q) <= (order_wr_q - order_rd_q)) &&
+      ((sq_count != '0) || (order_taken_q == '0)))
+  else $error("step queue holds %0d steps where the reference has %0d", sq_count,
+              design_ref - order_rd_q);
+
+  order_step_head_a :
+  assert property (@(posedge clk) disable iff (!checking) sq_count != '0 |->
+      (order_taken_q < order_head_total) &&
+      same_step(sq_head_q, order_head.last, step_rest(order_head.words, order_taken_q)))
+  else $error("head step differs from the reference");
+
+  order_step_next_a :
+  assert property (@(posedge clk) disable iff (!checking) sq_count > StepPtrW'(1) |->
+      same_step(sq_next_q, order_next.last, order_next.words))
+  else $error("second step differs from the reference");
+
+  for (genvar pos = 0; pos < StepDepth; pos++) begin : gen_step_check
+    logic [StepPtrW-2:0] addr;
+    logic [StepEntryW-1:0] entry;
+    order_step_t expected;
+
+    assign addr = sq_rd_q[StepPtrW-2:0] + (StepPtrW - 1)'(pos);
+    assign entry = addr[0] ? sq_odd[addr[StepPtrW-2:1]] : sq_even[addr[StepPtrW-2:1]];
+    assign expected = order_q[order_rd_q[OrderPtrW-1:0]+OrderPtrW'(pos)];
+
+    order_step_busy_a :
+    assert property (@(posedge clk) disable iff (!checking)
+        StepPtrW'(pos) < sq_count |-> step_total(expected.words) != '0)
+    else $error("queued step %0d has no words", pos);
+
+    if (pos >= 2) begin : gen_array
+      order_step_entry_a :
+      assert property (@(posedge clk) disable iff (!checking)
+          StepPtrW'(pos) < sq_count |-> same_step(entry, expected.last, expected.words))
+      else $error("queued step %0d differs from the reference", pos);
+    end
+  end
+
+  // Set copies and the state after reset
+  // A copy is compared once its set has been stable for two cycles, the time it takes to load.
+  logic          checking_q;
+  udc_cfg_sets_t cfg_sets_q;
+  udc_cfg_sets_t cfg_sets_2q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checking_q <= 1'b0;
+    end else begin
+      checking_q <= checking;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cfg_sets_q  <= cfg_sets;
+    cfg_sets_2q <= cfg_sets_q;
+  end
+
+  for (genvar set = 0; set < 2; set++) begin : gen_set_check
+    logic [NumSubstreams-1:0] active;
+
+    always_comb begin
+      for (int sub = 0; sub < NumSubstreams; sub++) begin
+        active[sub] = 2'(sub) < cfg_sets[set].active_substreams;
+      end
+    end
+
+    order_set_copy_a :
+    assert property (@(posedge clk) disable iff (!checking)
+        checking_q && (cfg_sets[set] == cfg_sets_q[set]) && (cfg_sets[set] == cfg_sets_2q[set]) |->
+        (set_mux_delay[set] == cfg_sets[set].mux_delay) &&
+        (set_max_se[set] == cfg_sets[set].max_se) && (set_active[set] == active) &&
+        (set_init_words[set] == 4'((OrderFunnelW'(cfg_sets[set].max_se) +
+                                    OrderFunnelW'(MuxWordW - 1)) >> 4)))
+    else $error("set %0d: copy differs from the set registers", set);
+  end
+
+  order_fresh_state_a :
+  assert property (@(posedge clk) disable iff (!checking) !checking_q |->
+      (lq_count == '0) && (sq_count == '0) && step_initial_q && !hold_valid_q &&
+      (order_wr_q == order_rd_q) && !order_open_q)
+  else $error("state after reset differs");
+
   // COVERAGE
   tail_hold_c :
   cover property (@(posedge clk) disable iff (!checking) step_fire && step_final);
@@ -448,5 +786,19 @@ bind udc_smux udc_smux_chk u_smux_chk (
     .lane_valid(lane_valid),
     .lane_sub(lane_sub),
     .done_q(done_q),
-    .sub_last_hit(sub_last_hit)
+    .sub_last_hit(sub_last_hit),
+    .lq_wr_q(lq_wr_q),
+    .lq_rd_q(lq_rd_q),
+    .lq_mem(lq_mem_q),
+    .sq_rd_q(sq_rd_q),
+    .sq_even(sq_even_q),
+    .sq_odd(sq_odd_q),
+    .sq_head_q(sq_head_q),
+    .sq_next_q(sq_next_q),
+    .funnel_q(funnel_q),
+    .hold_words_q(hold_words_q),
+    .set_mux_delay(set_mux_delay_q),
+    .set_max_se(set_max_se_q),
+    .set_active(set_active_q),
+    .set_init_words(set_init_words_q)
 );
