@@ -50,18 +50,18 @@ module udc_smux_chk
     input logic          [NumSubstreams-1:0]               sub_last_hit,
     input logic          [      LenPtrW-1:0]               lq_wr_q,
     input logic          [      LenPtrW-1:0]               lq_rd_q,
-    input logic          [    LenEntryW-1:0]               lq_mem        [LenDepth],
+    input logic          [    LenEntryW-1:0]               lq_mem              [   LenDepth],
     input logic          [     StepPtrW-1:0]               sq_rd_q,
-    input logic          [   StepEntryW-1:0]               sq_even       [StepDepth/2],
-    input logic          [   StepEntryW-1:0]               sq_odd        [StepDepth/2],
+    input logic          [   StepEntryW-1:0]               sq_even             [StepDepth/2],
+    input logic          [   StepEntryW-1:0]               sq_odd              [StepDepth/2],
     input logic          [   StepEntryW-1:0]               sq_head_q,
     input logic          [   StepEntryW-1:0]               sq_next_q,
     input logic          [NumSubstreams-1:0][         3:0] funnel_q,
     input logic          [NumSubstreams-1:0][         3:0] hold_words_q,
-    input logic          [    MuxDelayW-1:0]               set_mux_delay [2],
-    input logic          [       MaxSeW-1:0]               set_max_se    [2],
-    input logic          [NumSubstreams-1:0]               set_active    [2],
-    input logic          [              3:0]               set_init_words[2]
+    input logic          [    MuxDelayW-1:0]               set_mux_delay       [          2],
+    input logic          [       MaxSeW-1:0]               set_max_se          [          2],
+    input logic          [NumSubstreams-1:0]               set_active          [          2],
+    input logic          [              3:0]               set_init_words      [          2]
 );
 
   localparam int StallLimit = 32;  // cycles a planned step may wait for its words
@@ -419,11 +419,11 @@ module udc_smux_chk
   localparam int SlotW = $clog2(LenDepth);
 
   logic [NumSubstreams-1:0][OrderFunnelW-1:0] group_funnel_q[LenDepth];
-  logic [         OrderPtrW:0]                group_ref_q   [LenDepth];
+  logic [      OrderPtrW:0]                   group_ref_q   [LenDepth];
   logic                                       group_first_q [LenDepth];
-  logic [           MaxSeW-1:0]               group_max_se_q[LenDepth];
-  logic [                  1:0]               group_subs_q  [LenDepth];
-  logic [          LenPtrW-1:0]               group_wr_q;
+  logic [       MaxSeW-1:0]                   group_max_se_q[LenDepth];
+  logic [              1:0]                   group_subs_q  [LenDepth];
+  logic [      LenPtrW-1:0]                   group_wr_q;
   logic [NumSubstreams-1:0][OrderFunnelW-1:0] order_before;
 
   always_comb begin
@@ -452,18 +452,18 @@ module udc_smux_chk
   end
 
   // Groups from the head of the length queue
-  logic        [NumSubstreams-1:0][      SsLenW-1:0] group_len    [LenDepth];
-  logic                                              group_last   [LenDepth];
-  logic        [NumSubstreams-1:0][OrderFunnelW-1:0] group_funnel [LenDepth];
-  logic        [NumSubstreams-1:0][OrderFunnelW-1:0] group_refill [LenDepth];
-  order_words_t                                      group_words  [LenDepth];
-  logic                                              group_busy   [LenDepth];
-  logic        [         OrderPtrW:0]                group_ref    [LenDepth];
-  logic                                              group_first  [LenDepth];
-  logic        [           MaxSeW-1:0]               group_max_se [LenDepth];
-  logic        [                  1:0]               group_subs   [LenDepth];
-  logic                                              group_valid  [LenDepth];
-  logic        [         OrderPtrW:0]                design_ref;  // reference slot of the next queued step
+  logic [NumSubstreams-1:0][SsLenW-1:0] group_len[LenDepth];
+  logic group_last[LenDepth];
+  logic [NumSubstreams-1:0][OrderFunnelW-1:0] group_funnel[LenDepth];
+  logic [NumSubstreams-1:0][OrderFunnelW-1:0] group_refill[LenDepth];
+  order_words_t group_words[LenDepth];
+  logic group_busy[LenDepth];
+  logic [OrderPtrW:0] group_ref[LenDepth];
+  logic group_first[LenDepth];
+  logic [MaxSeW-1:0] group_max_se[LenDepth];
+  logic [1:0] group_subs[LenDepth];
+  logic group_valid[LenDepth];
+  logic [OrderPtrW:0] design_ref;  // reference slot of the next queued step
 
   for (genvar pos = 0; pos < LenDepth; pos++) begin : gen_group
     logic [SlotW-1:0] slot;
@@ -517,7 +517,7 @@ module udc_smux_chk
 
   for (genvar pos = 0; pos < LenDepth; pos++) begin : gen_group_check
     logic range_ok;
-    logic [OrderPtrW:0] init_slot;
+    logic [OrderPtrW-1:0] init_slot;
 
     always_comb begin
       range_ok = 1'b1;
@@ -533,7 +533,7 @@ module udc_smux_chk
       end
     end
 
-    assign init_slot = group_ref[pos] - 1'b1;
+    assign init_slot = group_ref[pos][OrderPtrW-1:0] - 1'b1;
 
     order_group_range_a :
     assert property (@(posedge clk) disable iff (!checking) group_valid[pos] |->
@@ -568,13 +568,13 @@ module udc_smux_chk
     order_group_init_a :
     assert property (@(posedge clk) disable iff (!checking)
         group_valid[pos] && group_first[pos] && ((pos != 0) || step_initial_q) |->
-        (order_q[init_slot[OrderPtrW-1:0]].words[0] ==
+        (order_q[init_slot].words[0] ==
          OrderWordsW'(group_funnel[pos][0] >> 4)) &&
-        (order_q[init_slot[OrderPtrW-1:0]].words[1] ==
+        (order_q[init_slot].words[1] ==
          OrderWordsW'(group_funnel[pos][1] >> 4)) &&
-        (order_q[init_slot[OrderPtrW-1:0]].words[2] ==
+        (order_q[init_slot].words[2] ==
          OrderWordsW'(group_funnel[pos][2] >> 4)) &&
-        (order_q[init_slot[OrderPtrW-1:0]].last == group_to_end[pos]))
+        (order_q[init_slot].last == group_to_end[pos]))
     else $error("reference initial step ahead of queued group %0d differs", pos);
   end
 
@@ -616,8 +616,9 @@ module udc_smux_chk
       (hold_words_q[0] == 4'(order_q[design_ref[OrderPtrW-1:0]].words[0])) &&
       (hold_words_q[1] == 4'(order_q[design_ref[OrderPtrW-1:0]].words[1])) &&
       (hold_words_q[2] == 4'(order_q[design_ref[OrderPtrW-1:0]].words[2])) &&
-      (step_total(order_q[design_ref[OrderPtrW-1:0]].words) != '0) &&
-      (order_q[design_ref[OrderPtrW-1:0]].last == group_to_end[0]))
+      (step_total(
+      order_q[design_ref[OrderPtrW-1:0]].words
+  ) != '0) && (order_q[design_ref[OrderPtrW-1:0]].last == group_to_end[0]))
   else $error("held step differs from the reference");
 
   order_mark_pending_a :
@@ -654,41 +655,60 @@ module udc_smux_chk
       ((OrderPtrW + 1)'(sq_count) == design_ref - order_rd_q) &&
       ((design_ref - order_rd_q) <= (order_wr_q - order_rd_q)) &&
       ((sq_count != '0) || (order_taken_q == '0)))
-  else $error("step queue holds %0d steps where the reference has %0d", sq_count,
-              design_ref - order_rd_q);
+  else
+    $error(
+        "step queue holds %0d steps where the reference has %0d", sq_count, design_ref - order_rd_q
+    );
 
   order_step_head_a :
   assert property (@(posedge clk) disable iff (!checking) sq_count != '0 |->
       (order_taken_q < order_head_total) &&
-      same_step(sq_head_q, order_head.last, step_rest(order_head.words, order_taken_q)))
+      same_step(
+      sq_head_q, order_head.last, step_rest(order_head.words, order_taken_q)
+  ))
   else $error("head step differs from the reference");
 
   order_step_next_a :
-  assert property (@(posedge clk) disable iff (!checking) sq_count > StepPtrW'(1) |->
-      same_step(sq_next_q, order_next.last, order_next.words))
+  assert property (@(posedge clk) disable iff (!checking) sq_count > StepPtrW'(1) |-> same_step(
+      sq_next_q, order_next.last, order_next.words
+  ))
   else $error("second step differs from the reference");
 
   for (genvar pos = 0; pos < StepDepth; pos++) begin : gen_step_check
-    logic [StepPtrW-2:0] addr;
-    logic [StepEntryW-1:0] entry;
     order_step_t expected;
 
-    assign addr = sq_rd_q[StepPtrW-2:0] + (StepPtrW - 1)'(pos);
-    assign entry = addr[0] ? sq_odd[addr[StepPtrW-2:1]] : sq_even[addr[StepPtrW-2:1]];
     assign expected = order_q[order_rd_q[OrderPtrW-1:0]+OrderPtrW'(pos)];
 
     order_step_busy_a :
     assert property (@(posedge clk) disable iff (!checking)
-        StepPtrW'(pos) < sq_count |-> step_total(expected.words) != '0)
+        StepPtrW'(pos) < sq_count |-> step_total(
+        expected.words
+    ) != '0)
     else $error("queued step %0d has no words", pos);
 
+    // The head and the step behind it are held in registers, checked above.
     if (pos >= 2) begin : gen_array
+      logic [  StepPtrW-2:0] addr;
+      logic [StepEntryW-1:0] entry;
+
+      assign addr  = sq_rd_q[StepPtrW-2:0] + (StepPtrW - 1)'(pos);
+      assign entry = addr[0] ? sq_odd[addr[StepPtrW-2:1]] : sq_even[addr[StepPtrW-2:1]];
+
       order_step_entry_a :
       assert property (@(posedge clk) disable iff (!checking)
-          StepPtrW'(pos) < sq_count |-> same_step(entry, expected.last, expected.words))
+          StepPtrW'(pos) < sq_count |-> same_step(
+          entry, expected.last, expected.words
+      ))
       else $error("queued step %0d differs from the reference", pos);
+    end else begin : gen_head
+      logic unused_last;
+      assign unused_last = expected.last;
     end
   end
+
+  // The queue pointers are compared as counts, so their wrap bits are not read.
+  logic unused_wrap;
+  assign unused_wrap = ^{lq_rd_q[LenPtrW-1], sq_rd_q[StepPtrW-1]};
 
   // Set copies and the state after reset
   // A copy is compared once its set has been stable for two cycles, the time it takes to load.
