@@ -6,13 +6,14 @@ cd "$root"
 build=${BUILD:-build}
 out=$build/formal
 limit=${FORMAL_TIMEOUT:-2400}
-parallel=${FORMAL_JOBS:-2}
+cores=$(nproc)
+parallel=${FORMAL_JOBS:-$((cores > 3 ? cores / 2 : 1))}
 export TMPDIR=/tmp
 
 # Each proof is a harness, its script and a task of that script, longest first.
 proofs=(
-  "udc_rc eager"
   "udc_smux eager"
+  "udc_rc eager"
   "udc_rc free"
   "udc_smux free"
 )
@@ -51,10 +52,15 @@ run_proof() {
   local name=$1 task=$2
   local work=$out/${name}_$task
   local log=$out/${name}_$task.log
-  local engine mode depth start status seconds verdict line property
+  local engine mode depth reach start status seconds verdict line property
   engine=$(awk '/^\[engines\]/ { getline; print; exit }' "dv/formal/$name.sby")
   mode=$(option "$name" "$task" mode)
   depth=$(option "$name" "$task" depth)
+  if [[ $mode == prove ]]; then
+    reach="k-induction $engine, k $depth, unbounded"
+  else
+    reach="bmc $engine, depth $depth"
+  fi
   start=$SECONDS
   timeout "$limit" sby -f -d "$work" "dv/formal/$name.sby" "$task" >"$log" 2>&1
   status=$?
@@ -66,6 +72,8 @@ run_proof() {
     verdict=PASS
   elif grep -q 'DONE (FAIL' "$log"; then
     verdict=FAIL
+  elif grep -q 'DONE (UNKNOWN' "$log"; then
+    verdict="UNDECIDED (induction failed)"
   else
     verdict=ERROR
   fi
@@ -78,8 +86,8 @@ run_proof() {
     else
       line="FAIL $verdict, see $log"
     fi
-    printf '%s %s.%s: %s, %s, depth %s, %s s\n' "${line%% *}" "$name" "$property" "$task" \
-      "$mode $engine" "$depth" "$seconds"
+    printf '%s %s.%s: %s, %s, %s s\n' "${line%% *}" "$name" "$property" "$task" \
+      "$reach" "$seconds"
     [[ $line == PASS ]] || echo "  ${line#* }"
   done >"$out/${name}_$task.result"
 }
