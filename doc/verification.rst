@@ -331,9 +331,11 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on two harnesses in ``dv/formal``, one around
-the rate controller and one around the substream multiplexer. Each harness
-drives its unit on one fixed set that passes validation and checks the unit's
-ports against values it computes from the specification. Both use one set,
+the rate controller and one around the substream multiplexer. A third
+harness, for the multiplexer's request order, is described below but is not
+yet part of ``make formal``. Each harness drives its unit on one fixed set
+that passes validation and checks the unit against values it computes from
+the specification. All use one set,
 a single column of 16 x 8 pixels in 4:4:4 RGB at 8 bpc and 8 bpp with ICH and
 BP off and the register reset values elsewhere. Its derived values come from
 the model's derivation (``G = 6``, ``B = 128``, ``rq = 21``, ``rr = 2``,
@@ -410,6 +412,87 @@ queued when its last lengths arrive). The checker form compares the planned
 substream of every lane with the same reference, so in simulation it sees
 whole slices of every set the tests use.
 
+Request order
+~~~~~~~~~~~~~
+
+The multiplexer's regular steps are made ``M`` groups behind the coder, so
+they start only once 14 groups are queued, which no bounded depth above
+reaches. A third harness, ``udc_smux_order_formal.sv``, is meant to prove the
+order of the planned words without a bound by k-induction
+(``udc_smux_order.sby``). The induction has not closed yet (see `Engines and
+depths`_). The harness drives the unit with
+group lengths alone and replaces the balance FIFOs with a model whose outputs
+are free in every cycle (``udc_smux_fifo_free.sv``), so the plan may wait for
+words in any cycle and the proof covers every word timing. Which substream a
+planned lane takes does not depend on the FIFOs, and the word data are left
+to the bounded proofs above. The harness keeps these limits:
+
+* lengths come at most once a cycle, each 5 to ``maxSe`` bits per substream;
+* a slice has at least 32 groups, which every slice of the set (48 groups)
+  has;
+* the length queue and the step queue each hold at most 16 entries, half
+  their depth. The design's limits are checked by ``len_queue_no_overflow_a``
+  and ``step_queue_no_overflow_a`` in every simulation.
+
+A reference of the request rule queues the steps of each group when its
+lengths arrive, as the bound checker's reference does, and the planned lanes
+are checked against it:
+
+======================  ===============================================  ========================
+Property                Claim                                            Checker form
+======================  ===============================================  ========================
+``plan_order_p``        every planned lane takes the substream the       ``mux_order_a``
+                        request rule names for that word
+``plan_slice_end_p``    the plan ends the slice exactly on the rule's    ``mux_slice_end_a``
+                        last word
+``mark_pending_p``      a slice's last lengths mark a step the unit has  ``order_mark_pending_a``
+                        not queued yet
+``reference_depth_p``   the reference never fills (harness check)        ``order_depth_a``
+======================  ===============================================  ========================
+
+The induction needs the unit's queued state tied to the reference. For every
+group in the length queue the harness records the reference funnels before
+it, the reference slot of its step and whether it starts a slice, and the
+invariants below are asserted with the properties. The bound checker keeps
+the same records, so each invariant also runs in every simulation, where
+``unit/smux`` (nine scenarios) and ``random_1`` pass with them:
+
+=========================  ==============================================  ==========================
+Invariant                  Claim                                           Checker form
+=========================  ==============================================  ==========================
+``group_count_p``          the harness has seen as many groups as the      ``order_group_count_a``
+                           length queue has taken
+``group_range_p``          queued lengths and funnels are in range, and    ``order_group_range_a``
+                           each group's reference slot lies between the
+                           unit's next step and the reference's end
+``group_chain_p``          each queued group follows from the one before   ``order_group_chain_a``
+                           by the request rule
+``group_newest_p``         the newest group leaves the reference where     ``order_group_newest_a``
+                           the next lengths start
+``group_step_p``,          the reference holds the step of every busy      ``order_group_step_a``,
+``group_init_p``           group and the initial step of every queued      ``order_group_init_a``
+                           slice, marked last exactly when no busy group
+                           comes before the slice's last one
+``slice_ends_p``           the length queue holds at most one slice end,   ``order_engine_state_a``
+                           where the harness's slice count puts it         (the count of slice ends)
+``engine_state_p``         the initial flag, the held step and the queue   ``order_engine_state_a``
+                           fill agree (outside a slice's tail at least
+                           ``M`` groups are queued once the initial step
+                           is made)
+``engine_funnel_p``        the engine's funnels are the reference's, less  ``order_engine_funnel_a``
+                           ``maxSe``
+``engine_tail_p``          in a slice's tail, a held step or a busy group  ``order_engine_tail_a``
+                           comes before the slice's last group
+``engine_hold_p``          the held step is the reference's next step      ``order_engine_hold_a``
+``step_queue_p``,          the step queue, its two head registers and      ``order_step_queue_a``,
+``step_head_p``,           its array hold the reference's steps, the head  ``order_step_head_a``,
+``step_next_p``,           less the words already planned, none of them    ``order_step_next_a``,
+``step_entry_p``,          empty                                           ``order_step_entry_a``,
+``step_busy_p``                                                            ``order_step_busy_a``
+``set_copy_p``             the per-set copies hold the set                 ``order_set_copy_a``
+``fresh_state_p``          the first cycle after reset starts empty        ``order_fresh_state_a``
+=========================  ==============================================  ==========================
+
 Engines and depths
 ~~~~~~~~~~~~~~~~~~
 
@@ -419,7 +502,8 @@ once with the timing free and once with every request, size, word and length
 at its first legal cycle (``Eager``), which reaches further for the same
 depth. ``dv/formal/run.sh`` prints one line per property with its engine,
 depth and runtime, and fails on a failed, undecided or timed-out proof or a
-missing tool.
+missing tool. It runs half as many proofs at a time as the machine has cores,
+and one on a machine of up to three cores (``FORMAL_JOBS`` overrides this).
 
 =============  ======  =====  =========  ===============================================
 Harness        Timing  Depth  Runtime    Reach
@@ -445,17 +529,44 @@ minutes there, over the ten minutes we aim for, and the multiplexer's eager
 run spent 10 of its 22 minutes on its last step. Each proof fails after
 ``FORMAL_TIMEOUT`` seconds (2,400 by default).
 
+The request-order induction (``smtbmc``, depth 2, so one step of induction
+from any state where every property and invariant holds) passes its base
+case in about 10 s. With the queues limited only by their depth, its
+induction step had not returned after 30 minutes with bitwuzla, 15 minutes
+with yices and 5 minutes with boolector. With the limit of 16 entries kept in
+the harness, bitwuzla had not returned after 10 minutes. All ran side by side
+on the loaded shared machine, at about a third of a core each.
+Earlier rounds of the same induction returned counterexamples within two
+minutes, each an invariant that was missing and is now in the lists above, so
+the remaining question is the solver time, not a known gap. Until it returns,
+``make formal`` does not run it, because an undecided proof fails the run.
+
+For the rate controller we tried k-induction on the six properties alone
+(free timing, depth 8). Its induction step fails at once on ``no_overflow_p``
+from a state in which ``c_q``, the slack and record rings and the ``Smax``
+registers of the open groups disagree with the harness's ``C(n)``. Closing it
+needs invariants that tie every ring entry, the rate sequences and ``c_q`` to
+the harness's sums, which we have not written, so the bounded runs stay as
+they are.
+
 What the proofs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* No proof is unbounded. We did not try k-induction, which would need
-  invariants on the rate controller's rings, and abc pdr ran 20 minutes
-  without a result. With free timing a BMC step of the rate controller takes about three
-  times as long as the one before from depth 14 on, so the free run stops
-  well short of a slice, and only the eager run reaches a slice end.
+* No proof is unbounded. k-induction of the rate controller fails without
+  invariants on its rings, and abc pdr ran 20 minutes without a result. With
+  free timing a BMC step of the rate controller takes about three times as
+  long as the one before from depth 14 on, so the free run stops well short
+  of a slice, and only the eager run reaches a slice end.
 * The multiplexer's regular steps, made ``M`` groups behind the coder, need
-  14 queued groups, which no depth we can run reaches. Those steps are checked
-  by ``mux_order_a`` in simulation only.
+  14 queued groups, which no depth we can run reaches. The eager BMC needs
+  about 21 cycles to show the first regular step's words at the output, and
+  both smtbmc and abc bmc3 roughly double their time per step from depth 12
+  (abc bmc3 took 90 s to depth 12). The request-order induction has not
+  closed, so those steps are checked by ``mux_order_a`` and the order
+  invariants in simulation only.
+* The request-order harness cuts the balance FIFOs, so even once it closes,
+  the words themselves, the zero fill and ``all_words_out_p`` stay with the
+  bounded runs.
 * One set is proved. Other depths, formats, rates and column counts are
   checked in simulation only.
 
@@ -616,8 +727,10 @@ File                    Point and condition
 Not run yet
 -----------
 
-* An unbounded proof of the occupancy bound, and a bounded proof that reaches
-  the regular request steps of the multiplexer (see `Formal proofs`_).
+* An unbounded proof of the occupancy bound, and a proof that reaches the
+  regular request steps of the multiplexer. The request-order induction is in
+  ``dv/formal`` but its induction step has not returned (see `Formal
+  proofs`_).
 * Toggle and expression coverage and the coverage of the checkers are not
   collected.
 * A slice width of 16 cannot be coded in 4:2:0 at any depth or rate, because
