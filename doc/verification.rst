@@ -526,7 +526,11 @@ runs took 59 s, 694 s, 28 s and 966 s in the order of the table, and the whole
 ``make formal`` on a heavily loaded shared machine, with two proofs running at
 a time (``FORMAL_JOBS``). The whole run took 22
 minutes there, over the ten minutes we aim for, and the multiplexer's eager
-run spent 10 of its 22 minutes on its last step. Each proof fails after
+run spent 10 of its 22 minutes on its last step. The four runs take about
+30 CPU-minutes together, above the 20 we aim for, and no k-induction
+supersedes any of them yet. These figures were measured with two proofs at a
+time, before the runner took its parallelism from ``nproc``, and ``make
+formal`` has not been run in full since. Each proof fails after
 ``FORMAL_TIMEOUT`` seconds (2,400 by default).
 
 The request-order induction (``smtbmc``, depth 2, so one step of induction

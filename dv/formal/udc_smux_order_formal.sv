@@ -29,7 +29,6 @@ module udc_smux_order_formal
   localparam int unsigned InitFunnel = InitWords * MuxWordW;
   localparam int unsigned TopFunnel = MaxSe + MuxWordW - 1;
 
-  typedef logic [RefPtrW-1:0] ref_ptr_t;
   typedef logic [NumSubstreams-1:0][FunnelW-1:0] funnel_t;
   typedef logic [NumSubstreams-1:0][WordsW-1:0] words_t;
 
