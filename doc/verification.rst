@@ -330,12 +330,10 @@ of the eqy result.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on two harnesses in ``dv/formal``, one around
-the rate controller and one around the substream multiplexer. A third
-harness, for the multiplexer's request order, is described below but is not
-yet part of ``make formal``. Each harness drives its unit on one fixed set
-that passes validation and checks the unit against values it computes from
-the specification. All use one set,
+``make formal`` runs SymbiYosys on three harnesses in ``dv/formal``, one around
+the rate controller and two around the substream multiplexer. Each harness
+drives its unit on one fixed set that passes validation and checks the unit
+against values it computes from the specification. All use one set,
 a single column of 16 x 8 pixels in 4:4:4 RGB at 8 bpc and 8 bpp with ICH and
 BP off and the register reset values elsewhere. Its derived values come from
 the model's derivation (``G = 6``, ``B = 128``, ``rq = 21``, ``rr = 2``,
@@ -417,10 +415,9 @@ Request order
 
 The multiplexer's regular steps are made ``M`` groups behind the coder, so
 they start only once 14 groups are queued, which no bounded depth above
-reaches. A third harness, ``udc_smux_order_formal.sv``, is meant to prove the
-order of the planned words without a bound by k-induction
-(``udc_smux_order.sby``). The induction has not closed yet (see `Engines and
-depths`_). The harness drives the unit with
+reaches. A third harness, ``udc_smux_order_formal.sv``, proves the order of
+the planned words without a bound by k-induction (``udc_smux_order.sby``).
+It drives the unit with
 group lengths alone and replaces the balance FIFOs with a model whose outputs
 are free in every cycle (``udc_smux_fifo_free.sv``), so the plan may wait for
 words in any cycle and the proof covers every word timing. Which substream a
@@ -453,7 +450,7 @@ Property                Claim                                            Checker
 The induction needs the unit's queued state tied to the reference. For every
 group in the length queue the harness records the reference funnels before
 it, the reference slot of its step and whether it starts a slice, and the
-invariants below are asserted with the properties. The bound checker keeps
+invariants below are proved with the properties. The bound checker keeps
 the same records, so each invariant also runs in every simulation, where
 ``unit/smux`` (nine scenarios) and ``random_1`` pass with them:
 
@@ -496,8 +493,11 @@ Invariant                  Claim                                           Check
 Engines and depths
 ~~~~~~~~~~~~~~~~~~
 
-Every proof is bounded model checking with ``smtbmc bitwuzla`` from reset, so
-it holds for every input sequence up to its depth. Each harness runs twice,
+The request-order proof is k-induction with ``smtbmc bitwuzla`` at depth 2,
+a base case of two cycles from reset and one induction step from any state in
+which every property and invariant holds, so it has no bound. Every other
+proof is bounded model checking with ``smtbmc bitwuzla`` from reset, so it
+holds for every input sequence up to its depth. The other two harnesses run twice,
 once with the timing free and once with every request, size, word and length
 at its first legal cycle (``Eager``), which reaches further for the same
 depth. ``dv/formal/run.sh`` prints one line per property with its engine,
@@ -508,6 +508,9 @@ and one on a machine of up to three cores (``FORMAL_JOBS`` overrides this).
 =============  ======  =====  =========  ===============================================
 Harness        Timing  Depth  Runtime    Reach
 =============  ======  =====  =========  ===============================================
+mux request    free    k 2    37 min     unbounded: every initial and regular step and
+order                                    every slice end of slices of 32 groups or
+                                         more, with both queues at most 16 deep
 rate control   free    16     38 s       groups 0 to 6 of the first slice under every
                                          timing, including the credit ``J x rq``
 rate control   eager   60     15 min     all 48 groups of the first slice (the last
@@ -520,30 +523,27 @@ multiplexer    eager   16     22 min     slices of up to about five groups, and
                                          slices back to back
 =============  ======  =====  =========  ===============================================
 
-In ``.ci/run`` on an eight-core machine, beside the other CI steps, the four
+In ``.ci/run`` on an eight-core machine, beside the other CI steps, the four bounded
 runs took 59 s, 694 s, 28 s and 966 s in the order of the table, and the whole
 ``make formal`` about 16 minutes. The runtimes in the table are from one
 ``make formal`` on a heavily loaded shared machine, with two proofs running at
 a time (``FORMAL_JOBS``). The whole run took 22
 minutes there, over the ten minutes we aim for, and the multiplexer's eager
-run spent 10 of its 22 minutes on its last step. The four runs take about
-30 CPU-minutes together, above the 20 we aim for, and no k-induction
-supersedes any of them yet. These figures were measured with two proofs at a
-time, before the runner took its parallelism from ``nproc``, and ``make
-formal`` has not been run in full since. Each proof fails after
-``FORMAL_TIMEOUT`` seconds (2,400 by default).
+run spent 10 of its 22 minutes on its last step. These four runs take about
+30 CPU-minutes together. The figures were measured with two proofs at a time,
+before the runner took its parallelism from ``nproc``, and ``make formal`` has
+not been run in full since. Each proof fails after ``FORMAL_TIMEOUT`` seconds,
+3,600 by default because the request-order proof took 2,197 s on the loaded
+machine.
 
-The request-order induction (``smtbmc``, depth 2, so one step of induction
-from any state where every property and invariant holds) passes its base
-case in about 10 s. With the queues limited only by their depth, its
-induction step had not returned after 30 minutes with bitwuzla, 15 minutes
-with yices and 5 minutes with boolector. With the limit of 16 entries kept in
-the harness, bitwuzla had not returned after 10 minutes. All ran side by side
-on the loaded shared machine, at about a third of a core each.
-Earlier rounds of the same induction returned counterexamples within two
-minutes, each an invariant that was missing and is now in the lists above, so
-the remaining question is the solver time, not a known gap. Until it returns,
-``make formal`` does not run it, because an undecided proof fails the run.
+The request-order row is from one run on the loaded shared machine, beside
+two other proofs, with 20.7 CPU-minutes of its 37 minutes spent by the
+solver. Earlier versions of the harness, with the queues limited only by
+their depth, had not returned after 30 minutes with bitwuzla, 15 with yices
+and 5 with boolector, and abc pdr on the final harness reached frame 19 in
+14 minutes without a result. With the new proof ``make formal`` needs about
+51 CPU-minutes, against the 20 we aim for, because no k-induction supersedes
+a bounded run yet.
 
 For the rate controller we tried k-induction on the six properties alone
 (free timing, depth 8). Its induction step fails at once on ``no_overflow_p``
@@ -556,21 +556,23 @@ they are.
 What the proofs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* No proof is unbounded. k-induction of the rate controller fails without
-  invariants on its rings, and abc pdr ran 20 minutes without a result. With
+* The occupancy bound is not proved unbounded. k-induction of the rate
+  controller fails without invariants on its rings, and abc pdr ran 20
+  minutes without a result. With
   free timing a BMC step of the rate controller takes about three times as
   long as the one before from depth 14 on, so the free run stops well short
   of a slice, and only the eager run reaches a slice end.
 * The multiplexer's regular steps, made ``M`` groups behind the coder, need
-  14 queued groups, which no depth we can run reaches. The eager BMC needs
-  about 21 cycles to show the first regular step's words at the output, and
-  both smtbmc and abc bmc3 roughly double their time per step from depth 12
-  (abc bmc3 took 90 s to depth 12). The request-order induction has not
-  closed, so those steps are checked by ``mux_order_a`` and the order
-  invariants in simulation only.
-* The request-order harness cuts the balance FIFOs, so even once it closes,
-  the words themselves, the zero fill and ``all_words_out_p`` stay with the
-  bounded runs.
+  14 queued groups, which no BMC depth we can run reaches. The eager BMC
+  needs about 21 cycles to show the first regular step's words at the output,
+  and both smtbmc and abc bmc3 roughly double their time per step from depth
+  12 (abc bmc3 took 90 s to depth 12).
+* The request-order proof covers which substream every planned word comes
+  from and where the slice ends, for slices of 32 groups or more and with
+  both queues at most 16 deep. It cuts the balance FIFOs, so the words
+  themselves, the zero fill and ``all_words_out_p`` through the regular steps
+  are checked in simulation only. Queue depths beyond 16 are checked by the
+  bound checker in simulation only.
 * One set is proved. Other depths, formats, rates and column counts are
   checked in simulation only.
 
@@ -731,10 +733,9 @@ File                    Point and condition
 Not run yet
 -----------
 
-* An unbounded proof of the occupancy bound, and a proof that reaches the
-  regular request steps of the multiplexer. The request-order induction is in
-  ``dv/formal`` but its induction step has not returned (see `Formal
-  proofs`_).
+* An unbounded proof of the occupancy bound, and a proof of the mux's output
+  words (not only their order) through the regular request steps (see
+  `Formal proofs`_).
 * Toggle and expression coverage and the coverage of the checkers are not
   collected.
 * A slice width of 16 cannot be coded in 4:2:0 at any depth or rate, because

@@ -5,13 +5,14 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 cd "$root"
 build=${BUILD:-build}
 out=$build/formal
-limit=${FORMAL_TIMEOUT:-2400}
+limit=${FORMAL_TIMEOUT:-3600}
 cores=$(nproc)
 parallel=${FORMAL_JOBS:-$((cores > 3 ? cores / 2 : 1))}
 export TMPDIR=/tmp
 
 # Each proof is a harness, its script and a task of that script, longest first.
 proofs=(
+  "udc_smux_order prove"
   "udc_smux eager"
   "udc_rc eager"
   "udc_rc free"
