@@ -168,6 +168,7 @@ module udc_rc_formal
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_sets            ({formal_cfg(), formal_cfg()}),
+      .cfg_sets_load       (2'b11),  // constant sets, copies load every cycle
       .pred_rc_qp_req_valid(req_valid),
       .pred_rc_qp_req_tag  (req_tag),
       .pred_rc_qp_req_flat (req_flat),

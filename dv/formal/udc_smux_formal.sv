@@ -227,6 +227,7 @@ module udc_smux_formal
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_sets            ({formal_cfg(), formal_cfg()}),
+      .cfg_sets_load       (2'b11),  // constant sets, copies load every cycle
       .ec_smux_count       (push_count),
       .ec_smux_words       (push_words),
       .ec_smux_word_last   (push_last),
