@@ -10,9 +10,23 @@ SEED=${SEED:-1}
 TEST_TIMEOUT=${TEST_TIMEOUT:-1500}
 
 usage() {
-  echo "usage: run_tests.sh [--only TEST]... [--rtl DIR]" >&2
+  echo "usage: run_tests.sh [--only TEST]... [--rtl DIR] | --key" >&2
   echo "  TEST is a case name, unit or unit/<rc|loop|smux>" >&2
   exit 2
+}
+
+# The key names the tree, its commit, the contents of every source the tests
+# read and the seed. Coverage data is used only under the key it was made with.
+tree_key() {
+  local commit files
+  commit=$(git -C "$ROOT" rev-parse HEAD 2>/dev/null || echo none)
+  if git -C "$ROOT" rev-parse --is-inside-work-tree >/dev/null 2>&1; then
+    files=$(git -C "$ROOT" ls-files -co --exclude-standard -- rtl dv Makefile)
+  else
+    files=$(find rtl dv Makefile -type f | sort)
+  fi
+  printf '%s %s seed %s %s\n' "$ROOT" "$commit" "$SEED" \
+    "$(cd "$ROOT" && printf '%s\n' "$files" | xargs -d '\n' sha1sum | sha1sum | cut -d' ' -f1)"
 }
 
 only=()
@@ -21,6 +35,7 @@ while [[ $# -gt 0 ]]; do
   case $1 in
     --only) [[ $# -ge 2 ]] || usage; only+=("$2"); shift 2 ;;
     --rtl) [[ $# -ge 2 ]] || usage; rtl_arg=$2; shift 2 ;;
+    --key) tree_key; exit 0 ;;
     *) usage ;;
   esac
 done
@@ -31,11 +46,11 @@ case "$BUILD" in
   *) build_dir=$ROOT/$BUILD ;;
 esac
 
-# A coverage build (COVERAGE=1) keeps its own folders, so that its slower
-# objects never replace those of the plain build.
-COVERAGE=${COVERAGE:-0}
+# The tests run on a coverage build with the checkers, so one run serves
+# make test and make coverage. A plain build (COVERAGE=0) keeps folders of its own.
+COVERAGE=${COVERAGE:-1}
 suffix=""
-[[ $COVERAGE == 1 ]] && suffix=-cov
+[[ $COVERAGE == 1 ]] || suffix=-plain
 export COVERAGE
 
 # Another RTL tree builds into folders of its own, named after its path, so
@@ -57,7 +72,7 @@ else
 fi
 
 mkdir -p "$TB/logs" "$TB/frames" "$TB/out" "$TB/lists"
-rm -f "$TB"/logs/*.log "$TB"/logs/*.rc "$TB"/logs/*.time "$TB"/logs/unit.txt
+rm -f "$TB"/logs/*.log "$TB"/logs/*.rc "$TB"/logs/*.time "$TB"/logs/*.cpu "$TB"/logs/unit.txt
 
 mapfile -t all_tests < <(find "$CASES" -name '*.case' -printf '%f\n' | sed 's/\.case$//' | sort)
 
@@ -83,6 +98,18 @@ if [[ ${#only[@]} -gt 0 ]]; then
   done
   # a request for the whole unit set wins over single unit tests
   [[ " ${only[*]} " == *" unit "* ]] && unit_only=()
+fi
+
+# COVERAGE DATA
+# Every run writes one counter file. A run of every test on this tree leaves
+# a stamp with the tree's key, which make coverage checks before it merges.
+coverage_dir=$TB/coverage
+rm -rf "$coverage_dir"
+full_run=0
+[[ ${#only[@]} -eq 0 && -z $rtl_arg && $COVERAGE == 1 ]] && full_run=1
+if [[ $COVERAGE == 1 ]]; then
+  mkdir -p "$coverage_dir"
+  export UDC_COVERAGE_DIR=$coverage_dir
 fi
 
 # Heavy cases start first so that the parallel runs end together.
@@ -128,9 +155,21 @@ report() {
   fi
 }
 
+# user and system seconds of the finished children of this shell
+# CPU seconds of the children this shell has waited for. The builtin writes
+# to a file, because in a pipe it would run in a subshell that has no children.
+cpu_seconds() {
+  local file
+  file=$(mktemp)
+  times >"$file"
+  tail -1 "$file" | awk '{ split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%.0f\n", u[1] * 60 + u[2] + s[1] * 60 + s[2] }'
+  rm -f "$file"
+}
+
 # Every selected test fails with the reason when the flow cannot get as far as running it.
 fail_all() {
   local reason=$1
+  [[ -n ${unit_pid:-} ]] && wait "$unit_pid"
   for name in "${ordered[@]}"; do report FAIL "$name" "$reason"; done
   for name in "${unknown[@]}"; do report FAIL "$name" "no such test"; done
   if [[ $run_unit -eq 1 ]]; then report FAIL unit "$reason"; fi
@@ -158,6 +197,18 @@ missing=$(grep -h -v -e '^[+-]' -e '^//' -e '^#' -e '^[[:space:]]*$' "$TB/lists/
 
 echo "test: RTL from $RTL, build in $TB, $JOBS jobs"
 total_start=$SECONDS
+
+# The unit benches build and run beside the harness and its runs.
+if [[ $run_unit -eq 1 ]]; then
+  (
+    unit_start=$SECONDS
+    bash "$ROOT/dv/unit/run_unit_tests.sh" --build "$UNIT_BUILD" --jobs "$JOBS" --rtl "$RTL" "${unit_only[@]}" \
+      >"$TB/logs/unit.txt" 2>&1
+    echo $? >"$TB/logs/unit.rc"
+    echo $((SECONDS - unit_start)) >"$TB/logs/unit.time"
+  ) &
+  unit_pid=$!
+fi
 
 frame_errors=0
 if [[ ${#ordered[@]} -gt 0 ]]; then
@@ -187,12 +238,11 @@ if [[ ${#ordered[@]} -gt 0 ]]; then
     -f "$TB/lists/udc_top.f"
     "$ROOT/dv/tb/udc_tb_top.sv"
   )
-  [[ $COVERAGE == 1 ]] || verilator_flags+=(-f "$TB/lists/udc_chk.f")
+  verilator_flags+=(-f "$TB/lists/udc_chk.f")
   for source in "$ROOT"/dv/tb/*.cpp; do
     verilator_flags+=("$source")
   done
-  # The coverage build leaves the checkers out to shorten its compile,
-  # and adds the cover points and the dump of the counters at the end of a run.
+  # The coverage build adds the cover points and the dump of the counters at the end of a run.
   if [[ $COVERAGE == 1 ]]; then
     echo "bind udc_tb_top udc_cov_dump u_cov_dump ();" >"$TB/lists/udc_cov_bind.sv"
     verilator_flags+=(
@@ -278,8 +328,9 @@ if [[ ${#ordered[@]} -gt 0 ]]; then
       >"$TB/logs/$name.log" 2>&1
     echo $? >"$TB/logs/$name.rc"
     echo $((SECONDS - start)) >"$TB/logs/$name.time"
+    cpu_seconds >"$TB/logs/$name.cpu"
   }
-  export -f run_one
+  export -f run_one cpu_seconds
   export TB CASES SEED TEST_TIMEOUT
   run_start=$SECONDS
   printf '%s\n' "${ordered[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_one {}'
@@ -288,11 +339,8 @@ fi
 
 # UNIT TESTS
 if [[ $run_unit -eq 1 ]]; then
-  unit_start=$SECONDS
-  bash "$ROOT/dv/unit/run_unit_tests.sh" --build "$UNIT_BUILD" --jobs "$JOBS" --rtl "$RTL" "${unit_only[@]}" \
-    >"$TB/logs/unit.txt" 2>&1
-  echo $? >"$TB/logs/unit.rc"
-  echo "test: unit tests took $((SECONDS - unit_start)) s"
+  wait "$unit_pid"
+  echo "test: unit tests took $(cat "$TB/logs/unit.time") s"
 fi
 
 # RESULTS
@@ -350,7 +398,16 @@ slowest=$(for name in "${ordered[@]}"; do
   [[ -f $TB/logs/$name.time ]] && echo "$(cat "$TB/logs/$name.time") $name"
 done | sort -rn | head -6 | awk '{printf "%s%s %s s", (NR > 1 ? ", " : ""), $2, $1}')
 [[ -n $slowest ]] && echo "test: slowest runs: $slowest"
-echo "test: total $((SECONDS - total_start)) s"
+run_cpu=$(cat "$TB"/logs/*.cpu 2>/dev/null | awk '{ sum += $1 } END { print sum + 0 }')
+echo "test: total $((SECONDS - total_start)) s, harness runs $run_cpu CPU s"
+
+if [[ $full_run -eq 1 ]]; then
+  {
+    echo "key $(tree_key)"
+    echo "files $(find "$coverage_dir" -name '*.dat' | wc -l)"
+    echo "result $passed passed, $failed failed"
+  } >"$coverage_dir/stamp"
+fi
 
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -54,16 +54,17 @@ if ! make -s -C "$root/dv/model" BUILD="$build/model" "$build/model/libudc_model
 fi
 
 # TESTBENCHES
-# The builds run side by side and share the cores.
+# The builds share the jobs, at most one build per job at a time.
 per_build=$(((jobs + ${#tests[@]} - 1) / ${#tests[@]}))
-for test_name in "${tests[@]}"; do
-  (
-    bash "$unit/build_unit.sh" "$test_name" "$rtl" "$build/$test_name/obj" "$build/model/libudc_model.a" \
-      "$per_build" >"$build/logs/build_$test_name.txt" 2>&1
-    echo $? >"$build/logs/build_$test_name.rc"
-  ) &
-done
-wait
+build_one() {
+  bash "$unit/build_unit.sh" "$1" "$rtl" "$build/$1/obj" "$build/model/libudc_model.a" "$per_build" \
+    >"$build/logs/build_$1.txt" 2>&1
+  echo $? >"$build/logs/build_$1.rc"
+}
+export -f build_one
+export unit rtl build per_build
+printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c 'build_one {}'
+times >"$build/logs/build_cpu.txt"
 echo "unit: built in $((SECONDS - start)) s"
 
 # RUNS
@@ -87,12 +88,12 @@ done
 run_one() {
   local test_name=$1 scenario=$2 binary=$3
   local log=$BUILD_DIR/logs/${test_name}_$scenario.log
-  timeout 300 "$binary" --scenario "$scenario" --seed "$SEED" +verilator+rand+reset+2 "+verilator+seed+$SEED" \
+  timeout "$UNIT_TIMEOUT" "$binary" --scenario "$scenario" --seed "$SEED" +verilator+rand+reset+2 "+verilator+seed+$SEED" \
     >"$log" 2>&1
   echo $? >"$log.rc"
 }
 export -f run_one
-export BUILD_DIR=$build SEED=$seed
+export BUILD_DIR=$build SEED=$seed UNIT_TIMEOUT=${UNIT_TIMEOUT:-300}
 start=$SECONDS
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$run_list"
 
@@ -107,13 +108,14 @@ while read -r test_name scenario _; do
     if [[ $verdict == FAIL* ]]; then
       echo "$verdict"
     elif [[ $rc == 124 ]]; then
-      echo "FAIL $test_name/$scenario: timed out"
+      echo "FAIL $test_name/$scenario: timed out after $UNIT_TIMEOUT s"
     else
       echo "FAIL $test_name/$scenario: exit $rc without a verdict: $(grep -m1 -iE 'error|abort' "$log")"
     fi
     failed=$((failed + 1))
   fi
 done <"$run_list"
+times >"$build/logs/run_cpu.txt"
 echo "unit: runs took $((SECONDS - start)) s"
 echo "unit: $passed passed, $failed failed"
 [[ $failed -eq 0 ]]
