@@ -12,7 +12,9 @@ id=$1
 top=$2
 shift 2
 sources="$*"
-work=$root/build/equiv_$id
+build=${BUILD:-build}
+[[ $build == /* ]] || build=$root/$build
+work=$build/equiv_$id
 rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
 
