@@ -233,19 +233,34 @@ never to the design itself, and runs its test. A build error is not a kill.
 The rows of the units listed in ``units_in_ci.txt`` run in CI, which is now
 every unit. A row leaves the table only when its line is gone or it does not
 build, and later draws only add rows. A survivor proved equivalent by eqy is
-listed in ``equivalent.txt`` with the command that proves it (``equiv.sh``,
-not run in CI). At most two survivors are waived, in ``waivers.txt``, each
-with its reason.
+listed in ``equivalent.txt`` with the command that proves it (``equiv.sh``).
+``make mutants`` runs these proofs too, each under ``EQUIV_TIMEOUT`` seconds
+(1,800 by default), and a proof that fails, times out or cannot run fails the
+step. At most two survivors are waived, in ``waivers.txt``, each with its
+reason.
 
-The runner keeps two lanes, each on its own copy of ``rtl/`` with half of the
-jobs. One lane takes the rows checked by a unit bench and the other the rows
-checked by a top-level test. Verilator and the test runs spend most of their
-time on one thread, so a single sequence of rows would leave a core idle. The
-first build of each lane starts from the objects of ``make test``, and Verilator
-output whose text did not change is not compiled again, so only the few
-generated files that name the tree's path are rebuilt. A fault in a unit that
-every core instantiates can still change most of the generated files of the
-top-level harness, and such a row then takes a full compile.
+A row needs only the build that holds its file and only its test: the
+top-level harness for a row checked by a case, or the one unit bench that
+checks it. The runner therefore makes one copy of ``rtl/`` per build target
+and rewrites every row's line in it as a choice between the old and the new
+text on ``udc_mutant_pkg::selected``, which the build reads from the
+environment variable ``UDC_MUTANT`` at the start of a run (zero keeps every
+old line). An ``if`` condition becomes a select between the two conditions,
+each reduced to one bit, a continuous assignment a select between the two
+right-hand sides, and a procedural assignment an ``if`` on the select around
+the two statements. One build then serves every row of its target, and each
+row is one run of its test with its number selected. Rows whose line has
+another shape, or lies in a function that a parameter calls (the select has no
+value at elaboration), get a copy and a build of their own, and so do all
+rows of a target whose select build fails. Today these are m22, m26 and m29
+in ``smax_row`` of the rate controller's package.
+
+Each target's build must pass its tests with no mutant selected before any row
+runs. The builds, the proofs and the row runs share the job count, which
+follows ``nproc``, and the rows with the longest base runs start first. A
+test that hits its wall-clock limit (``TEST_TIMEOUT``, or ``UNIT_TIMEOUT`` per
+unit scenario) is no kill and fails the step. The testbench's cycle watchdog
+is a kill.
 
 History of the table:
 
@@ -476,17 +491,23 @@ We planted faults in copies of the units, never in ``rtl/``:
 Coverage
 --------
 
-``make coverage`` (``dv/run_coverage.sh``) builds the harness and the unit
-benches with Verilator's line and branch coverage and its user cover points,
-runs every case and every unit scenario, merges the counter files with
-``verilator_coverage`` and sums its output per design file. Each model writes
-its counters when it is finalized. The build switch is ``COVERAGE=1`` in
-``dv/run_tests.sh`` and ``dv/unit/build_unit.sh``, and the coverage build goes
-to folders of its own (``tb-cov``, ``unit-cov``).
+``make test`` builds the harness and the unit benches once, with the bound
+checkers and with Verilator's line and branch coverage and its user cover
+points, and runs every case and every unit scenario once. Each model writes
+its counters when it is finalized, and a run of every test leaves a stamp
+with the key of the tree (its path, commit, the contents of ``rtl/``, ``dv/``
+and the Makefile, and the seed). ``make coverage`` (``dv/run_coverage.sh``)
+merges these counter files with ``verilator_coverage`` and sums its output
+per design file. Data under another key, or a count of files that differs from
+the stamp, is stale. In CI (``COVERAGE_FROM_TEST=1``) missing or stale data
+fails the step. A ``make coverage`` on its own runs the tests itself when no
+fresh data is there. ``COVERAGE=0`` gives a plain build in folders of its own
+(``tb-plain``, ``unit-plain``).
 
 * Every file of ``rtl/`` with code is counted. The checkers in ``rtl/chk``, the
-  benches and the harness are not, and the coverage build of the harness leaves
-  the checkers out to shorten its compile. They still run in ``make test``.
+  benches and the harness are not (``dv/cov/udc_cov.vlt``), and the summary
+  reads only design files outside ``rtl/chk``. The checkers' own cover
+  statements are not cover points of the test plan.
 * A line is covered when its line record in ``verilator_coverage``'s output has
   a count above zero. A branch is one arm of an ``if``, ``case`` or ``?:`` at
   one source position, summed over every instance and bench.

@@ -136,6 +136,7 @@ kill_proofs() {
 # the rewriter does not take, or whose target's select build fails, gets a
 # copy and a build of its own. The copies keep their paths from run to run, so
 # a later run compiles only what changed.
+started_all=$SECONDS
 rm -rf "$out/results" "$out/logs" "$out/runs"
 mkdir -p "$out/logs" "$out/results" "$out/runs"
 
@@ -312,7 +313,6 @@ proofs_pid=$!
 
 # BASE BUILDS
 # The targets build side by side, the harness with half of the jobs.
-started_all=$SECONDS
 if [[ ${#run_rows[@]} -gt 0 ]]; then
   half=$(((jobs + 1) / 2))
   for pass in select plain; do
