@@ -155,7 +155,6 @@ report() {
   fi
 }
 
-# user and system seconds of the finished children of this shell
 # CPU seconds of the children this shell has waited for. The builtin writes
 # to a file, because in a pipe it would run in a subshell that has no children.
 cpu_seconds() {
@@ -237,8 +236,8 @@ if [[ ${#ordered[@]} -gt 0 ]]; then
     "$RTL/lint_waivers.vlt"
     -f "$TB/lists/udc_top.f"
     "$ROOT/dv/tb/udc_tb_top.sv"
+    -f "$TB/lists/udc_chk.f"
   )
-  verilator_flags+=(-f "$TB/lists/udc_chk.f")
   for source in "$ROOT"/dv/tb/*.cpp; do
     verilator_flags+=("$source")
   done

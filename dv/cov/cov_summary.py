@@ -178,10 +178,12 @@ def main():
         print(f"  {file_name}:{at} {kind} ({matched}): {reason}")
 
     # COVER POINTS
+    # The checkers share some point names with the test plan, so their own
+    # cover statements are left out.
     hits = defaultdict(int)
     seen = set()
     for _, fields, count in points:
-        if fields.get("t") == "user":
+        if fields.get("t") == "user" and not relative(fields.get("f", ""), root).startswith("rtl/chk/"):
             hits[fields.get("o", "")] += count
             seen.add(fields.get("o", ""))
     print("\ncover points:")
