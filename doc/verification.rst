@@ -235,9 +235,9 @@ every unit. A row leaves the table only when its line is gone or it does not
 build, and later draws only add rows. A survivor proved equivalent by eqy is
 listed in ``equivalent.txt`` with the command that proves it (``equiv.sh``).
 ``make mutants`` runs these proofs too, each under ``EQUIV_TIMEOUT`` seconds
-(1,800 by default), and a proof that fails, times out or cannot run fails the
-step. At most two survivors are waived, in ``waivers.txt``, each with its
-reason.
+(1,800 by default, doubled by ``.ci/run`` under eight cores), and a proof
+that fails, times out or cannot run fails the step. At most two survivors are
+waived, in ``waivers.txt``, each with its reason.
 
 A row needs only the build that holds its file and only its test: the
 top-level harness for a row checked by a case, or the one unit bench that
@@ -261,6 +261,14 @@ follows ``nproc``, and the rows with the longest base runs start first. A
 test that hits its wall-clock limit (``TEST_TIMEOUT``, or ``UNIT_TIMEOUT`` per
 unit scenario) is no kill and fails the step. The testbench's cycle watchdog
 is a kill.
+
+In the first run with select builds, the rows that had finished when the run
+was stopped gave the results of the builds per row: 50 killed and the six
+known survivors (m02 and m21 waived, m12, m50, m51 and m60 listed as
+equivalent), with m52 still running. The base
+runs of the six catching tests took 48 s of CPU in all (``cfg_derive_sweep``
+26 s), so the row runs cost little next to the builds. On that loaded machine
+the proofs of m12, m50 and m60 ran past their limit and m51's took 55 s.
 
 History of the table:
 
@@ -458,7 +466,8 @@ runs took 59 s, 694 s, 28 s and 966 s in the order of the table, and the whole
 a time (``FORMAL_JOBS``). The whole run took 22
 minutes there, over the ten minutes we aim for, and the multiplexer's eager
 run spent 10 of its 22 minutes on its last step. Each proof fails after
-``FORMAL_TIMEOUT`` seconds (2,400 by default).
+``FORMAL_TIMEOUT`` seconds (2,400 by default, doubled by ``.ci/run`` on a
+machine with fewer than eight cores).
 
 What the proofs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -517,9 +526,19 @@ fresh data is there. ``COVERAGE=0`` gives a plain build in folders of its own
   ``dv/cov/cover_points.txt`` is never hit, when a test fails, or when an
   exclusion no longer matches the text of its line.
 
-``make coverage`` took 956 s (16 minutes) with two jobs in a ``.ci/run`` on an
-eight-core machine shared with the other CI steps. On a machine loaded to
-an average near 30 it took 36 minutes.
+The coverage build of the harness with the checkers holds 166 generated C++
+files (224 MB), against 89 files (137 MB) for the plain build with the
+checkers. Compiling it takes about 840 s of CPU against about 520 s, sampled
+from single files at the build's own options, and Verilator takes 92 s of CPU
+to generate it. A separate coverage run would repeat every simulation and the
+unit bench builds (560 s of CPU for the five benches), so one instrumented run
+serves both targets. Over every scenario of three unit benches, the coverage
+build took 1.14 to 1.29 times the CPU of the plain one (rate controller 1.19 s
+against 0.92 s, multiplexer 1.21 s against 0.95 s, BP 0.67 s against 0.59 s,
+the plain side being the mutant select build with no mutant selected). At
+the top level it took 35 s against 26 s for ``cfg_derive_sweep`` and 7 s to
+15 s against 3 s to 7 s for three short cases, where writing the counters at
+the end of a run is a large part.
 
 Exclusions
 ~~~~~~~~~~
