@@ -515,8 +515,10 @@ fresh data is there. ``COVERAGE=0`` gives a plain build in folders of its own
 
 * Every file of ``rtl/`` with code is counted. The checkers in ``rtl/chk``, the
   benches and the harness are not (``dv/cov/udc_cov.vlt``), and the summary
-  reads only design files outside ``rtl/chk``. The checkers' own cover
-  statements are not cover points of the test plan.
+  reads only design files outside ``rtl/chk``. ``coverage_off`` removes the
+  checkers' lines and branches but not their ``cover property`` points, some
+  of which share a name with a point of the test plan (``mode_map_c``), so the
+  summary counts cover points outside ``rtl/chk`` only.
 * A line is covered when its line record in ``verilator_coverage``'s output has
   a count above zero. A branch is one arm of an ``if``, ``case`` or ``?:`` at
   one source position, summed over every instance and bench.
