@@ -272,19 +272,42 @@ never to the design itself, and runs its test. A build error is not a kill.
 The rows of the units listed in ``units_in_ci.txt`` run in CI, which is now
 every unit. A row leaves the table only when its line is gone or it does not
 build, and later draws only add rows. A survivor proved equivalent by eqy is
-listed in ``equivalent.txt`` with the command that proves it (``equiv.sh``,
-not run in CI). At most two survivors are waived, in ``waivers.txt``, each
-with its reason.
+listed in ``equivalent.txt`` with the command that proves it (``equiv.sh``).
+``make mutants`` runs these proofs too, each under ``EQUIV_TIMEOUT`` seconds
+(1,800 by default, doubled by ``.ci/run`` under eight cores), and a proof
+that fails, times out or cannot run fails the step. At most two survivors are
+waived, in ``waivers.txt``, each with its reason.
 
-The runner keeps two lanes, each on its own copy of ``rtl/`` with half of the
-jobs. One lane takes the rows checked by a unit bench and the other the rows
-checked by a top-level test. Verilator and the test runs spend most of their
-time on one thread, so a single sequence of rows would leave a core idle. The
-first build of each lane starts from the objects of ``make test``, and Verilator
-output whose text did not change is not compiled again, so only the few
-generated files that name the tree's path are rebuilt. A fault in a unit that
-every core instantiates can still change most of the generated files of the
-top-level harness, and such a row then takes a full compile.
+A row needs only the build that holds its file and only its test: the
+top-level harness for a row checked by a case, or the one unit bench that
+checks it. The runner therefore makes one copy of ``rtl/`` per build target
+and rewrites every row's line in it as a choice between the old and the new
+text on ``udc_mutant_pkg::selected``, which the build reads from the
+environment variable ``UDC_MUTANT`` at the start of a run (zero keeps every
+old line). An ``if`` condition becomes a select between the two conditions,
+each reduced to one bit, a continuous assignment a select between the two
+right-hand sides, and a procedural assignment an ``if`` on the select around
+the two statements. One build then serves every row of its target, and each
+row is one run of its test with its number selected. Rows whose line has
+another shape, or lies in a function that a parameter calls (the select has no
+value at elaboration), get a copy and a build of their own, and so do all
+rows of a target whose select build fails. Today these are m22, m26 and m29
+in ``smax_row`` of the rate controller's package.
+
+Each target's build must pass its tests with no mutant selected before any row
+runs. The builds, the proofs and the row runs share the job count, which
+follows ``nproc``, and the rows with the longest base runs start first. A
+test that hits its wall-clock limit (``TEST_TIMEOUT``, or ``UNIT_TIMEOUT`` per
+unit scenario) is no kill and fails the step. The testbench's cycle watchdog
+is a kill.
+
+In the first run with select builds, the rows gave the results of the builds
+per row: 51 killed and the six known survivors (m02 and m21 waived, m12, m50,
+m51 and m60 listed as equivalent). The base runs of the six catching tests
+took 48 s of CPU in all (``cfg_derive_sweep`` 26 s), so the row runs cost
+little next to the builds. That run was on an eight-core machine loaded to an
+average near 40, where the step took 70 minutes, the proofs of m12, m50 and
+m60 ran past their limit and m51's took 55 s.
 
 History of the table:
 
@@ -573,7 +596,7 @@ run spent 10 of its 22 minutes on its last step. These four runs take about
 before the runner took its parallelism from ``nproc``, and ``make formal`` has
 not been run in full since. Each proof fails after ``FORMAL_TIMEOUT`` seconds,
 3,600 by default because the request-order proof took 2,197 s on the loaded
-machine.
+machine, and ``.ci/run`` doubles it on a machine with fewer than eight cores.
 
 The request-order row is from one run on the loaded shared machine, beside
 two other proofs, with 20.7 CPU-minutes of its 37 minutes spent by the
@@ -639,17 +662,25 @@ units, never in ``rtl/``:
 Coverage
 --------
 
-``make coverage`` (``dv/run_coverage.sh``) builds the harness and the unit
-benches with Verilator's line and branch coverage and its user cover points,
-runs every case and every unit scenario, merges the counter files with
-``verilator_coverage`` and sums its output per design file. Each model writes
-its counters when it is finalized. The build switch is ``COVERAGE=1`` in
-``dv/run_tests.sh`` and ``dv/unit/build_unit.sh``, and the coverage build goes
-to folders of its own (``tb-cov``, ``unit-cov``).
+``make test`` builds the harness and the unit benches once, with the bound
+checkers and with Verilator's line and branch coverage and its user cover
+points, and runs every case and every unit scenario once. Each model writes
+its counters when it is finalized, and a run of every test leaves a stamp
+with the key of the tree (its path, commit, the contents of ``rtl/``, ``dv/``
+and the Makefile, and the seed). ``make coverage`` (``dv/run_coverage.sh``)
+merges these counter files with ``verilator_coverage`` and sums its output
+per design file. Data under another key, or a count of files that differs from
+the stamp, is stale. In CI (``COVERAGE_FROM_TEST=1``) missing or stale data
+fails the step. A ``make coverage`` on its own runs the tests itself when no
+fresh data is there. ``COVERAGE=0`` gives a plain build in folders of its own
+(``tb-plain``, ``unit-plain``).
 
 * Every file of ``rtl/`` with code is counted. The checkers in ``rtl/chk``, the
-  benches and the harness are not, and the coverage build of the harness leaves
-  the checkers out to shorten its compile. They still run in ``make test``.
+  benches and the harness are not (``dv/cov/udc_cov.vlt``), and the summary
+  reads only design files outside ``rtl/chk``. ``coverage_off`` removes the
+  checkers' lines and branches but not their ``cover property`` points, some
+  of which share a name with a point of the test plan (``mode_map_c``), so the
+  summary counts cover points outside ``rtl/chk`` only.
 * A line is covered when its line record in ``verilator_coverage``'s output has
   a count above zero. A branch is one arm of an ``if``, ``case`` or ``?:`` at
   one source position, summed over every instance and bench.
@@ -659,9 +690,19 @@ to folders of its own (``tb-cov``, ``unit-cov``).
   ``dv/cov/cover_points.txt`` is never hit, when a test fails, or when an
   exclusion no longer matches the text of its line.
 
-``make coverage`` took 956 s (16 minutes) with two jobs in a ``.ci/run`` on an
-eight-core machine shared with the other CI steps. On a machine loaded to
-an average near 30 it took 36 minutes.
+The coverage build of the harness with the checkers holds 166 generated C++
+files (224 MB), against 89 files (137 MB) for the plain build with the
+checkers. Compiling it takes about 840 s of CPU against about 520 s, sampled
+from single files at the build's own options, and Verilator takes 92 s of CPU
+to generate it. A separate coverage run would repeat every simulation and the
+unit bench builds (560 s of CPU for the five benches), so one instrumented run
+serves both targets. Over every scenario of three unit benches, the coverage
+build took 1.14 to 1.29 times the CPU of the plain one (rate controller 1.19 s
+against 0.92 s, multiplexer 1.21 s against 0.95 s, BP 0.67 s against 0.59 s,
+the plain side being the mutant select build with no mutant selected). At
+the top level it took 35 s against 26 s for ``cfg_derive_sweep`` and 7 s to
+15 s against 3 s to 7 s for three short cases, where writing the counters at
+the end of a run is a large part.
 
 Exclusions
 ~~~~~~~~~~
