@@ -68,10 +68,13 @@ module udc_slice_core
       .pred_lbuf_wr_comp    (pred_lbuf_wr_comp)
   );
 
+  // The history's set registers load on every cycle until the configuration's load strobe
+  // reaches the core, which keeps them equal to cfg_sets one cycle late.
   udc_ich u_ich (
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_sets            (cfg_sets),
+      .cfg_sets_load       ('1),
       .ife_ich_group_valid (ife_core_group_valid),
       .ife_ich_group       (ife_core_group),
       .lbuf_ich_above_valid(lbuf_pred_above_valid),

@@ -17,6 +17,8 @@ rtl/udc_pred_bp.sv
 rtl/udc_pred_front.sv
 rtl/udc_pred_loop.sv
 rtl/udc_pred.sv
+rtl/udc_ich_lookup.sv
+rtl/udc_ich_store.sv
 rtl/udc_ich.sv
 rtl/udc_rc_pkg.sv
 rtl/udc_rc_set.sv

@@ -34,6 +34,8 @@ UNIT_OF = {
     "udc_pred_loop.sv": "pred",
     "udc_pred_bp.sv": "bp",
     "udc_ich.sv": "ich",
+    "udc_ich_lookup.sv": "ich",
+    "udc_ich_store.sv": "ich",
     "udc_lbuf_lane.sv": "lbuf",
     "udc_lbuf.sv": "lbuf",
     "udc_smux.sv": "smux",

@@ -5,6 +5,7 @@ rtl/chk/udc_lbuf_chk.sv
 rtl/chk/udc_lbuf_lane_chk.sv
 rtl/chk/udc_pred_chk.sv
 rtl/chk/udc_ich_chk.sv
+rtl/chk/udc_ich_store_chk.sv
 rtl/chk/udc_pred_bp_chk.sv
 rtl/chk/udc_rc_chk.sv
 rtl/chk/udc_ec_chk.sv

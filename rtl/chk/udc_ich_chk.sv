@@ -1,10 +1,7 @@
-// Bound checker of udc_ich: timing, pending queue, history shape and the candidate rule.
+// Bound checker of udc_ich: timing, the history each lookup sees and the candidate rule.
 module udc_ich_chk
   import udc_pkg::*;
-#(
-    localparam int unsigned PendingDepth  = HistoryLag - 1,
-    localparam int unsigned PendingCountW = $clog2(PendingDepth + 1)
-) (
+(
     input logic                                            clk,
     input logic                                            rst_n,
     input udc_cfg_sets_t                                   cfg_sets,
@@ -28,11 +25,7 @@ module udc_ich_chk
     input logic                                            valid_q3,
     input udc_pixel_t    [HistoryEntries-1:0]              cand_colour_d4,
     input udc_pixel_t    [HistoryEntries-1:0]              history_colour_q,
-    input logic          [HistoryEntries-1:0]              history_valid_q,
-    input logic          [ PendingCountW-1:0]              pending_count_q,
-    input logic                                            push,
-    input logic                                            flush,
-    input logic                                            apply_update
+    input logic          [HistoryEntries-1:0]              history_valid_q
 );
 
   localparam int unsigned QpArrival = 1 + RcQpLatency;  // the request leaves one cycle after the group
@@ -174,49 +167,6 @@ module udc_ich_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     ife_ich_group_valid && (issued_q[0] || issued_q[1]) |-> ife_ich_group.tag.last_pix == 2'd2)
   else $error("group within two cycles of another is short");
-
-  // PENDING QUEUE
-  pending_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    push && !flush && !apply_update |-> pending_count_q < PendingCountW'(PendingDepth))
-  else $error("reconstruction pushed into a full pending queue");
-
-  pending_underflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    apply_update |-> pending_count_q != '0)
-  else $error("history update applied with no reconstruction pending");
-
-  flush_apply_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !(flush && apply_update))
-  else $error("slice change of the update stream while an update is applied");
-
-  // HISTORY SHAPE
-  // Valid entries form a prefix and never repeat a colour.
-  logic history_prefix;
-  logic history_distinct;
-
-  always_comb begin
-    history_prefix   = 1'b1;
-    history_distinct = 1'b1;
-    for (int e = 1; e < HistoryEntries; e++) begin
-      if (history_valid_q[e] && !history_valid_q[e-1]) begin
-        history_prefix = 1'b0;
-      end
-      for (int f = 0; f < e; f++) begin
-        if (history_valid_q[e] && history_colour_q[e] == history_colour_q[f]) begin
-          history_distinct = 1'b0;
-        end
-      end
-    end
-  end
-
-  history_prefix_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) history_prefix)
-  else $error("history has an invalid entry ahead of a valid one");
-
-  history_distinct_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) history_distinct)
-  else $error("history holds one colour twice");
 
   // REFERENCE HISTORY
   // Every reconstruction updates a reference history at once, and the history after
@@ -422,13 +372,32 @@ module udc_ich_chk
     ich_pred_cand_valid && ich_pred_cand.hit && ich_pred_cand.index[0] >= HistoryIndexW'(HistoryHistEntries) &&
     !out_group.tag.first_line);
 
-  full_pending_c :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    pending_count_q == PendingCountW'(PendingDepth));
-
-  full_history_c :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) &history_valid_q);
-
 endmodule
 
-bind udc_ich udc_ich_chk u_ich_chk (.*);
+// The lookup's own signals are taken from its instance.
+bind udc_ich udc_ich_chk u_ich_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .cfg_sets            (cfg_sets),
+    .ife_ich_group_valid (ife_ich_group_valid),
+    .ife_ich_group       (ife_ich_group),
+    .lbuf_ich_above_valid(lbuf_ich_above_valid),
+    .lbuf_ich_above      (lbuf_ich_above),
+    .rc_ich_qp_valid     (rc_ich_qp_valid),
+    .rc_ich_qp           (rc_ich_qp),
+    .pred_ich_rec_valid  (pred_ich_rec_valid),
+    .pred_ich_rec_tag    (pred_ich_rec_tag),
+    .pred_ich_rec_pix    (pred_ich_rec_pix),
+    .ich_pred_cand_valid (ich_pred_cand_valid),
+    .ich_pred_cand       (ich_pred_cand),
+    .set_enable_q        (u_lookup.set_enable_q),
+    .set_wide_q          (u_lookup.set_wide_q),
+    .serve_first         (u_lookup.serve_first),
+    .serve_second        (u_lookup.serve_second),
+    .serve_third         (u_lookup.serve_third),
+    .lookup_slice_first  (u_lookup.lookup_slice_first),
+    .valid_q3            (u_lookup.valid_q3),
+    .cand_colour_d4      (u_lookup.cand_colour_d4),
+    .history_colour_q    (history_colour_q),
+    .history_valid_q     (history_valid_q)
+);

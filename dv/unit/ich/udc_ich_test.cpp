@@ -422,12 +422,15 @@ int IchTest::run() {
 
   drive_idle();
   top_->ife_ich_group = {};
+  top_->cfg_sets_load = 0;
   top_->rst_n = 0;
   for (int i = 0; i < 16; ++i) {
     clock_.settle();
     clock_.edge();
   }
   top_->rst_n = 1;
+  // the sets stay constant, so their registers load on every cycle after reset
+  top_->cfg_sets_load = (1u << kCfgSets) - 1;
   for (int i = 0; i < 10; ++i) {
     clock_.settle();
     clock_.edge();

@@ -385,12 +385,14 @@ int LoopTest::run() {
 
   drive_idle();
   top_->ife_core_group = {};
+  top_->cfg_sets_load = 0;
   top_->rst_n = 0;
   for (int i = 0; i < 16; ++i) {
     clock_.settle();
     clock_.edge();
   }
   top_->rst_n = 1;
+  top_->cfg_sets_load = (1u << kCfgSets) - 1;
   for (int i = 0; i < 10; ++i) {
     clock_.settle();
     clock_.edge();
@@ -412,6 +414,7 @@ int LoopTest::run() {
       break;
     }
     drive_idle();
+    top_->cfg_sets_load = 0;
 
     // GROUP ISSUE
     bool issue = next < total && static_cast<long>(cycle) >= earliest && static_cast<long>(cycle) >= blocked_until;
@@ -427,6 +430,8 @@ int LoopTest::run() {
       if (idle) {
         pack_cfg(cfg_bits_, e.tag.set_id, frames_[e.frame].cfg, frames_[e.frame].drv);
         to_port(top_->cfg_sets, cfg_bits_);
+        // load strobe in the cycle the set holds its new value
+        top_->cfg_sets_load = 1u << e.tag.set_id;
         set_frame[e.tag.set_id] = e.frame;
         blocked_until = static_cast<long>(cycle) + kCfgSettleCycles;
       }
