@@ -159,6 +159,22 @@ cycle of the group's loop entry. Its inputs are the group stream, the window,
 the QP (``rc_pred_qp``, 3 cycles after the group) and the reconstruction of
 every group at the loop exit (``pred_lbuf_wr_*``, 7 cycles after the group).
 
+The unit is a wrapper of two halves, each of which can be synthesized and laid
+out on its own:
+
+==================  ========================================================
+Module              Contents
+==================  ========================================================
+``udc_ich_lookup``  per-set registers, group pipeline, comparators, result
+                    slots, select and output register
+``udc_ich_store``   history register, pending queue and move-to-front update
+==================  ========================================================
+
+The store hands its flops (``history_colour_q``, ``history_valid_q``) to the
+lookup. The lookup tells the store when to clear the history
+(``clear_history``) and when to apply the oldest pending reconstruction
+(``apply_update``), both decoded from its own registers.
+
 =====  ================================================================
 Cycle  Work
 =====  ================================================================
@@ -189,12 +205,17 @@ pixel ``p`` is compared ``p + 1`` cycles later, from registers:
   within ``udc_shift`` at the QP), and no slot is written. The select then reads
   the colours from the history itself, which moves only at the end of that cycle.
 - A shorter group finishes its lookups by cycle 2, so its slots and the copy of
-  entries 0 to 24 are complete when the QP arrives.
+  entries 0 to 24 are complete when the QP arrives. The history can move before
+  its select, because the first group of the next line can follow a short last
+  group within two cycles and look up the updated history, so the copy is kept.
 - ``wide`` and the enable come from per-set registers instead of ``cfg_sets``,
-  because a set settles ``CfgSettleCycles`` before its first group.
+  because a set settles ``CfgSettleCycles`` before its first group. The
+  registers of set ``s`` load when ``cfg_sets_load[s]`` is high, in the cycle
+  after udc_cfg writes the set.
 - Luma never exceeds ``InSampleW`` bits, so its top bit is cleared where a
   colour enters the unit and synthesis drops it from the history, the queue,
-  the comparators and the select.
+  the comparators and the select. The lookup clears it again on the history it
+  receives, so that it needs no constant from the store when synthesized alone.
 
 Entropy coder
 ~~~~~~~~~~~~~

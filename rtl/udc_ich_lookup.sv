@@ -37,12 +37,16 @@ module udc_ich_lookup
     logic [SampleW-1:0] high;  // size >= 2^b
     logic [SampleW-1:0] low;  // size mod 2^(b + 1) != 0
     logic [  NeedW-1:0] therm;
-    short_diff = DiffW'(x) + ~DiffW'(h);
-    negative   = short_diff[DiffW-1];
-    size       = short_diff[SampleW-1:0] ^ {SampleW{negative}};
-    for (int b = 0; b < SampleW; b++) begin
-      high[b] = |(size >> b);
-      low[b]  = |(size & SampleW'((64'(1) << (b + 1)) - 64'(1)));
+    short_diff      = DiffW'(x) + ~DiffW'(h);
+    negative        = short_diff[DiffW-1];
+    size            = short_diff[SampleW-1:0] ^ {SampleW{negative}};
+    high[SampleW-1] = size[SampleW-1];
+    for (int b = SampleW - 2; b >= 0; b--) begin
+      high[b] = high[b+1] || size[b];
+    end
+    low[0] = size[0];
+    for (int b = 1; b < SampleW; b++) begin
+      low[b] = low[b-1] || size[b];
     end
     therm[0] = !negative || high[0];
     for (int b = 1; b < NeedW; b++) begin
@@ -66,7 +70,9 @@ module udc_ich_lookup
     return !fail;
   endfunction
 
-  // Smallest QP that keeps every component within its bound. Failing QPs form a run from 0.
+  // Smallest QP that keeps every component within its bound. Failing QPs form a run from
+  // 0, so the least QP is their count, and bit b of the count is set where the run ends
+  // in the upper half of a block of 2^(b + 1) QPs.
   function automatic logic [QpW-1:0] least_qp(input logic [NumComp-1:0][NeedW-1:0] need,
                                               input logic [NumComp-1:0] wide);
     logic [NumQp-1:0] fail;
@@ -74,11 +80,17 @@ module udc_ich_lookup
     for (int q = 0; q < NumQp; q++) begin
       fail[q] = !accepts(need, wide, QpW'(q));
     end
-    least = (&fail) ? QpNever : '0;
-    for (int q = 1; q < NumQp; q++) begin
-      least = least | ((fail[q-1] && !fail[q]) ? QpW'(q) : '0);
+    least = '0;
+    for (int b = 0; b < QpW; b++) begin
+      for (int q = (1 << b) - 1; q < NumQp; q += 1 << (b + 1)) begin
+        if (q + (1 << b) < NumQp) begin
+          least[b] = least[b] || (fail[q] && !fail[q+(1<<b)]);
+        end else begin
+          least[b] = least[b] || fail[q];
+        end
+      end
     end
-    return least;
+    return fail[NumQp-1] ? QpNever : least;
   endfunction
 
   // Luma never passes InSampleW bits, so its top bit is dropped wherever a colour enters
