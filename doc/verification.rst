@@ -270,6 +270,10 @@ History of the table:
   ``--file`` to keep a datapath row in the status unit. m37 follows its line,
   which is indented one level deeper since the history's last lookup meets the
   QP in the select.
+* The history unit was split into ``udc_ich_lookup`` and ``udc_ich_store``.
+  m37 follows its line into the lookup and m35, m36 and m38 into the store, and
+  no line of the history was lost. m64 to m67 were drawn with ``--file``, one
+  control and one datapath row for each half.
 
 ==========  ================================================  ==================
 Row         Fault                                             Result
@@ -557,6 +561,10 @@ File                    Lines               Branches
 ``udc_stat.sv``         113/113 (100.0%)    30/30 (100.0%)
 Total                   3697/3708 (99.7%)   1051/1054 (99.7%)
 ======================  ==================  ==================
+
+The row of ``udc_ich.sv`` was measured before the history unit was split into
+``udc_ich_lookup.sv`` and ``udc_ich_store.sv``. ``make coverage`` has not been
+run on the split, so the halves have no figures yet.
 
 Cover points
 ~~~~~~~~~~~~

@@ -25,6 +25,7 @@ module udc_ich_lookup
   localparam int unsigned DiffW = SampleW + 1;
   localparam int unsigned NeedW = SampleW + 1;
   localparam int unsigned LookupCountW = $clog2(HistoryLag);
+  localparam int unsigned QpRange = 1 << QpW;
   localparam logic [QpW-1:0] QpNever = '1;  // above every QP
 
   // Needed shift n of one sample as a thermometer, bit b set when n > b, where n is the
@@ -70,16 +71,21 @@ module udc_ich_lookup
     return !fail;
   endfunction
 
-  // Smallest QP that keeps every component within its bound. Failing QPs form a run from
-  // 0, so the least QP is their count, and bit b of the count is set where the run ends
-  // in the upper half of a block of 2^(b + 1) QPs.
-  function automatic logic [QpW-1:0] least_qp(input logic [NumComp-1:0][NeedW-1:0] need,
-                                              input logic [NumComp-1:0] wide);
+  // QPs at which an entry is not accepted, a run from QP 0
+  function automatic logic [NumQp-1:0] fail_run(input logic [NumComp-1:0][NeedW-1:0] need,
+                                                input logic [NumComp-1:0] wide);
     logic [NumQp-1:0] fail;
-    logic [  QpW-1:0] least;
     for (int q = 0; q < NumQp; q++) begin
       fail[q] = !accepts(need, wide, QpW'(q));
     end
+    return fail;
+  endfunction
+
+  // Smallest QP that keeps every component within its bound. It is the length of the
+  // failing run, and bit b of it is set where the run ends in the upper half of a block
+  // of 2^(b + 1) QPs.
+  function automatic logic [QpW-1:0] least_qp(input logic [NumQp-1:0] fail);
+    logic [QpW-1:0] least;
     least = '0;
     for (int b = 0; b < QpW; b++) begin
       for (int q = (1 << b) - 1; q < NumQp; q += 1 << (b + 1)) begin
@@ -335,6 +341,8 @@ module udc_ich_lookup
     logic       [NumComp-1:0]            wide;
     logic                                present;
     logic       [NumComp-1:0][NeedW-1:0] need;
+    logic       [  NumQp-1:0]            fail;
+    logic       [QpRange-1:0]            fail_any_qp;
 
     if (k < WindowBase) begin : g_history
       assign source  = lookup_pix;
@@ -354,8 +362,11 @@ module udc_ich_lookup
       end
     end
 
-    assign lookup_least[k]  = present ? least_qp(need, wide) : QpNever;
-    assign lookup_accept[k] = present && accepts(need, wide, rc_ich_qp);
+    // A QP past the last one fails as the last one does, as in the slot compare.
+    assign fail             = fail_run(need, wide);
+    assign fail_any_qp      = {{(QpRange - NumQp) {fail[NumQp-1]}}, fail};
+    assign lookup_least[k]  = present ? least_qp(fail) : QpNever;
+    assign lookup_accept[k] = present && !fail_any_qp[rc_ich_qp];
   end
 
   assign clear_history = lookup_valid && lookup_last && lookup_slice_first;
@@ -416,7 +427,7 @@ module udc_ich_lookup
         end
       end
 
-      assign above_least_d3[s][d] = least_qp(need, wide_q2);
+      assign above_least_d3[s][d] = least_qp(fail_run(need, wide_q2));
     end
   end
 
