@@ -273,7 +273,11 @@ History of the table:
 * The history unit was split into ``udc_ich_lookup`` and ``udc_ich_store``.
   m37 follows its line into the lookup and m35, m36 and m38 into the store, and
   no line of the history was lost. m64 to m67 were drawn with ``--file``, one
-  control and one datapath row for each half.
+  control and one datapath row for each half. m65 masked the entries below the
+  pick of the select, and it left the table when the select became a tree of
+  pairs. A draw with ``--file`` finds no datapath line of the lookup past m37,
+  so it has no replacement. ``unit/ich`` kills the seven history rows (m35 to
+  m38, m64, m66 and m67) on the split.
 
 ==========  ================================================  ==================
 Row         Fault                                             Result

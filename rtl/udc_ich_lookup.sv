@@ -463,7 +463,6 @@ module udc_ich_lookup
   // STAGE 3: SELECT
   udc_pixel_t    [   Slots-1:0]                    cand_colour_d4;
   logic          [GroupPix-1:0][        Slots-1:0] accept_d4;
-  logic          [GroupPix-1:0][        Slots-1:0] pick_d4;
   logic          [GroupPix-1:0]                    found_d4;
   logic          [GroupPix-1:0][HistoryIndexW-1:0] slot_index_d4;
   udc_pixel_t    [GroupPix-1:0]                    slot_colour_d4;
@@ -492,27 +491,31 @@ module udc_ich_lookup
     end
   end
 
-  // lowest accepted index
+  // Lowest accepted index, from a tree of pairs in which the lower half wins when it holds
+  // an accepted entry. The QP reaches the output through log-depth steps instead of a
+  // chain over the entries. Entries not accepted enter as zero, so no hit selects zero.
   always_comb begin
     for (int s = 0; s < GroupPix; s++) begin
+      logic       [Slots-1:0]                    node_found;
+      logic       [Slots-1:0][HistoryIndexW-1:0] node_index;
+      udc_pixel_t [Slots-1:0]                    node_colour;
       for (int k = 0; k < Slots; k++) begin
-        logic [Slots-1:0] lower;
-        lower = Slots'((64'(1) << k) - 64'(1));
-        pick_d4[s][k] = accept_d4[s][k] && !(|(accept_d4[s] & lower));
+        node_found[k]  = accept_d4[s][k];
+        node_index[k]  = accept_d4[s][k] ? HistoryIndexW'(k) : '0;
+        node_colour[k] = accept_d4[s][k] ? cand_colour_d4[k] : '0;
       end
-      found_d4[s] = |accept_d4[s];
-    end
-  end
-
-  always_comb begin
-    slot_index_d4  = '0;
-    slot_colour_d4 = '0;
-    for (int s = 0; s < GroupPix; s++) begin
-      for (int k = 0; k < Slots; k++) begin
-        slot_index_d4[s] = slot_index_d4[s] | (pick_d4[s][k] ? HistoryIndexW'(k) : '0);
-        slot_colour_d4[s] = slot_colour_d4[s] |
-            (cand_colour_d4[k] & {(NumComp * SampleW) {pick_d4[s][k]}});
+      for (int width = 1; width < Slots; width = width * 2) begin
+        for (int k = 0; k + width < Slots; k = k + 2 * width) begin
+          if (!node_found[k]) begin
+            node_index[k]  = node_index[k+width];
+            node_colour[k] = node_colour[k+width];
+          end
+          node_found[k] = node_found[k] || node_found[k+width];
+        end
       end
+      found_d4[s]       = node_found[0];
+      slot_index_d4[s]  = node_index[0];
+      slot_colour_d4[s] = node_colour[0];
     end
   end
 
