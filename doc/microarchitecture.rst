@@ -204,6 +204,9 @@ pixel ``p`` is compared ``p + 1`` cycles later, from registers:
   Its entries go straight to the select as accepted or not (every component
   within ``udc_shift`` at the QP), and no slot is written. The select then reads
   the colours from the history itself, which moves only at the end of that cycle.
+- The select finds the lowest accepted index of each slot with a tree of pairs,
+  in which the lower half wins when it holds an accepted entry, so the path
+  from the QP to the candidate register has log depth.
 - A shorter group finishes its lookups by cycle 2, so its slots and the copy of
   entries 0 to 24 are complete when the QP arrives. The history can move before
   its select, because the first group of the next line can follow a short last
