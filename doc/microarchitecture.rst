@@ -175,6 +175,11 @@ lookup. The lookup tells the store when to clear the history
 (``clear_history``) and when to apply the oldest pending reconstruction
 (``apply_update``), both decoded from its own registers.
 
+The split leaves most of the cells in the lookup, whose 46 comparator sets a
+cycle dominate it (``make synth TOP=udc_ich_lookup``, 55,294 cells, against
+14,212 for ``udc_ich_store``). The lookup is still above the size that one
+layout run routes here.
+
 =====  ================================================================
 Cycle  Work
 =====  ================================================================
