@@ -332,6 +332,14 @@ History of the table:
   ``--file`` to keep a datapath row in the status unit. m37 follows its line,
   which is indented one level deeper since the history's last lookup meets the
   QP in the select.
+* The history unit was split into ``udc_ich_lookup`` and ``udc_ich_store``.
+  m37 follows its line into the lookup and m35, m36 and m38 into the store, and
+  no line of the history was lost. m64 to m67 were drawn with ``--file``, one
+  control and one datapath row for each half. m65 masked the entries below the
+  pick of the select, and it left the table when the select became a tree of
+  pairs. A draw with ``--file`` finds no datapath line of the lookup past m37,
+  so it has no replacement. ``unit/ich`` kills the seven history rows (m35 to
+  m38, m64, m66 and m67) on the split.
 
 ==========  ================================================  ==================
 Row         Fault                                             Result
@@ -764,6 +772,10 @@ File                    Lines               Branches
 ``udc_stat.sv``         113/113 (100.0%)    30/30 (100.0%)
 Total                   3706/3711 (99.9%)   1053/1054 (99.9%)
 ======================  ==================  ==================
+
+The row of ``udc_ich.sv`` was measured before the history unit was split into
+``udc_ich_lookup.sv`` and ``udc_ich_store.sv``. ``make coverage`` has not been
+run on the split, so the halves have no figures yet.
 
 Cover points
 ~~~~~~~~~~~~
