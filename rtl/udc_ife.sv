@@ -4,6 +4,7 @@ module udc_ife
 (
     input  logic                         clk,
     input  logic                         rst_n,
+    input  logic                         rst_ife_run,
     input  udc_cfg_sets_t                cfg_sets,
     input  logic                         s_axis_tvalid,
     output logic                         s_axis_tready,
@@ -98,7 +99,7 @@ module udc_ife
   // takes a beat in the first cycle after the release.
   assign sof_take = cfg_ife_start_drop || (cfg_ife_start_ok && hold_done);
   assign sof_blocked = !outside || !sof_take;
-  assign s_axis_tready = rst_n && !(s_axis_tuser && sof_blocked) && ((state_q != StFrame) || admit);
+  assign s_axis_tready = rst_ife_run && !(s_axis_tuser && sof_blocked) && ((state_q != StFrame) || admit);
 
   assign accept = s_axis_tvalid && s_axis_tready;
   assign start = accept && outside && s_axis_tuser && cfg_ife_start_ok;

@@ -4,10 +4,12 @@ module udc_rst_sync #(
 ) (
     input  logic clk,
     input  logic rst_n,
-    output logic rst_sync_n
+    output logic rst_sync_n,
+    output logic rst_sync_run
 );
 
   logic [Stages-1:0] rst_sync_q;
+  logic              run_q;
 
   // The chain shifts on every clock, so it has no enable.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -18,6 +20,17 @@ module udc_rst_sync #(
     end
   end
 
-  assign rst_sync_n = rst_sync_q[Stages-1];
+  // A copy of the last stage feeds logic, so that no data pin hangs on the
+  // unbuffered reset tree before placement.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= rst_sync_q[Stages-2];
+    end
+  end
+
+  assign rst_sync_n   = rst_sync_q[Stages-1];
+  assign rst_sync_run = run_q;
 
 endmodule

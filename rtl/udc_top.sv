@@ -33,6 +33,7 @@ module udc_top
 );
 
   logic                                       rst_sync_n;
+  logic                                       rst_ife_run;
 
   // CONFIGURATION
   udc_cfg_sets_t                              cfg_sets;
@@ -79,9 +80,10 @@ module udc_top
   udc_gstat_t    [NumCores-1:0]               core_stat_group;
 
   udc_rst_sync u_rst_sync (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rst_sync_n  (rst_sync_n),
+      .rst_sync_run(rst_ife_run)
   );
 
   udc_cfg u_cfg (
@@ -126,6 +128,7 @@ module udc_top
   udc_ife u_ife (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
+      .rst_ife_run          (rst_ife_run),
       .cfg_sets             (cfg_sets),
       .s_axis_tvalid        (s_axis_tvalid),
       .s_axis_tready        (s_axis_tready),
