@@ -22,6 +22,14 @@ quantizer (``udc_pred``), rate controller (``udc_rc``), entropy coder
                         |     ^   ^   |     ^
                        lbuf   rc  ich-+     +-- rc (stuffing)
 
+The reset synchronizer (``udc_rst_sync``) releases ``rst_n`` through two
+flops, and its last stage drives every asynchronous reset. A second flop with
+the same input and reset (``rst_ife_run``) gates ``s_axis_tready``, so the
+input is not ready during reset and is ready in the first cycle after the
+release. It is a separate flop because the reset tree is unbuffered before
+placement, and a data pin on it would be timed through a net of about 34,000
+loads.
+
 Configuration sets
 ------------------
 
