@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <random>
@@ -172,8 +173,12 @@ void test_derived() {
                     d.max_se == 35 && d.X == 150 && d.M == 13 && d.Xs == 8 && d.Drb == 22 && d.J == 2 && d.K == 8 &&
                     d.BS == 168 && d.D == 160 && d.lag == 31828;
     report("derive_L16_m1_bpc8_bpp8", ok, udc::derived_text(cfg, d));
+    // maxSe has no BP term, so BP_EN leaves every derived value as it is
     cfg.bp_en = true;
-    report("derive_L16_bp_latency", udc::derive(cfg, d, udc::ImplSupports::all()) == udc::Status::Latency);
+    udc::Derived with_bp;
+    report("derive_L16_bp_same_values", udc::derive(cfg, with_bp, udc::ImplSupports::all()) == udc::Status::Ok &&
+                                            with_bp.max_se == 35 && with_bp.X == 150 && with_bp.K == d.K &&
+                                            with_bp.D == d.D);
   }
   {
     udc::Config cfg = base_config(16, 1, 16, 1, 8, udc::kChroma444, false, 96);
@@ -389,6 +394,47 @@ void test_group_loop() {
     report("bits_bp_repeat", bits_of(udc::group_bits(fmt, g, r, 0)[0]) == "0101110" && r.size == 17);
   }
 
+  // Lowest BP QP: the largest BP luma unit, counted over every width and predicted size, must fit
+  // in 4 x bpc + 3 from that QP up, and the model's own size of the widest BP group must agree.
+  for (int bpc : {8, 10, 12}) {
+    udc::Config dc = base_config(64, 1, 8, 1, bpc, udc::kChroma444, false, 128);
+    const udc::Format dfmt = udc::make_format(dc);
+    const int limit = 4 * bpc + 3;
+    int lowest = -1;
+    bool sizes_ok = true;
+    for (int qp = 2 * (bpc - 1); qp >= 0; --qp) {
+      const int mw = udc::mid_width(dfmt, 0, qp);
+      int worst = 0;
+      for (int field : {5, 10})
+        for (int pse = 0; pse <= mw; ++pse)
+          for (int w = pse; w <= mw; ++w) {
+            const int p = w - pse;
+            worst = std::max(worst, 1 + field + (p == 0 ? 1 : p + 2) + 3 * w);
+          }
+      if (worst > limit) break;
+      lowest = qp;
+
+      // residuals -2^(mw - 1) against a full-scale reference, zero chroma residuals
+      udc::GroupIn g;
+      g.qp = qp;
+      g.bp = {true, udc::kBpMinVector, false};
+      const int top = (1 << bpc) - 1;
+      for (int c = 0; c < udc::kNumComp; ++c) {
+        g.unit[c].present = true;
+        g.unit[c].ss = c;
+        g.unit[c].pos = 30;
+        for (int j = 0; j < udc::kGroupPix; ++j) {
+          g.bp_left[udc::kBpMaxVector - udc::kBpMinVector + j][c] = c == 0 ? top : 7;
+          g.unit[c].src[j] = c == 0 ? (1 << (bpc - 1)) - 1 : 7;
+        }
+      }
+      const udc::GroupOut o = udc::code_group(dfmt, g);
+      sizes_ok = sizes_ok && o.p_allowed && o.size_p - 2 * udc::kMinUnitBits == worst;
+    }
+    report("bp_lowest_qp_bpc" + std::to_string(bpc), lowest == udc::kBpMinQp && sizes_ok,
+           "lowest " + std::to_string(lowest));
+  }
+
   // ICH from history entries 1, 0, 0
   {
     udc::History h;
@@ -573,7 +619,6 @@ void test_round_trips() {
   for (int variant = 0; variant < 4; ++variant) {
     udc::Readings read;
     if (variant == 0) read.bp_vector_before_prefix = false;
-    if (variant == 1) read.max_se_bp_programmed = false;
     if (variant == 2) read.s_min_actual_groups = false;
     if (variant == 3) read.sadmap_group_left = false;
     udc::Config cfg = base_config(1024, 1, 8, 1, 8, variant == 2 ? udc::kChroma420 : udc::kChroma444,
@@ -581,7 +626,7 @@ void test_round_trips() {
     cfg.ich_en = variant != 2;
     cfg.bp_en = variant != 2;
     if (variant == 1) {
-      // BP_EN with 4:2:2 is code 6, so this reading no longer changes any valid set
+      // The maxSe reading of BP_EN went with the BP term, so this run keeps its set only
       cfg.chroma = udc::kChroma422;
       cfg.ycbcr = true;
       cfg.ich_en = false;

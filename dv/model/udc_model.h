@@ -26,6 +26,7 @@ constexpr int kBpMaxVector = 32;
 constexpr int kBpVectorBits = 5;
 constexpr int kBpReservedCode = 30;      // codes 30 and 31
 constexpr int kBpBiasSteps = 16;         // SADbp bias in luma steps of the group's QP
+constexpr int kBpMinQp = 6;              // lowest QP of a BP group at every depth
 constexpr int kQpTableEntries = 16;
 constexpr int kNumThresholds = 15;
 constexpr int kQpLag = 3;
@@ -111,7 +112,6 @@ struct ImplSupports {
 // Alternative readings of open codec points; each changes bits or a status code.
 struct Readings {
   bool bp_vector_before_prefix = true;  // 10 11x, vector, prefix (else prefix, vector)
-  bool max_se_bp_programmed = true;     // maxSe takes the BP term from BP_EN in every format
   bool s_min_actual_groups = true;      // Smin over group types the picture has (else format worst case)
   bool sadmap_group_left = true;        // SADmap uses x(i2 - 1) for all three pixels
   bool slice_budget_check = true;       // code 8 also when SB - X < sum of Smax(QPmax, n) of a slice

@@ -76,9 +76,7 @@ void derive_basics(const Config& cfg, Derived& drv) {
   drv.ich_on = cfg.ich_en && cfg.chroma == kChroma444;
   drv.bp_on = cfg.bp_en && cfg.chroma == kChroma444;
 
-  const bool bp_term = drv.read.max_se_bp_programmed ? cfg.bp_en : drv.bp_on;
   int max_se = 4 * cfg.bpc + 3;
-  if (bp_term) max_se = std::max(max_se, 4 * cfg.bpc + 13);
   max_se = std::max(max_se, cfg.chroma == kChroma420 ? 8 * cfg.bpc + 2 : 4 * cfg.bpc + 1);
   max_se = std::max(max_se, drv.group_rate_max);
   drv.max_se = max_se;

@@ -102,6 +102,7 @@ class PredictionCheck {
             int pred = left;
             if (tr.mode == Mode::Bp) {
               expect(start - tr.bp.vector >= 0, tr, "BP vector before the line");
+              expect(tr.qp >= kBpMinQp, tr, "BP group below the lowest BP QP");
               pred = sample(tr, c, std::max(0, start + j - tr.bp.vector), y);
             } else if (up >= 0) {
               const int b = sample(tr, c, std::clamp(start + j, 0, len - 1), up);

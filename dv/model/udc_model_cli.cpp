@@ -34,7 +34,7 @@ Configuration keys (interface register fields, reset values by default):
   qp_table (16 values separated by ':') thresh (15 values separated by ':')
   impl (formats and tools of a unit bench, a ':' list of 444 422 420 ich bp, or all; default all;
         code 11 is reserved and raised only for a set that leaves one of them out)
-  read_bp_vector_first read_max_se_bp_programmed read_smin_actual read_sadmap_group_left (0|1)
+  read_bp_vector_first read_smin_actual read_sadmap_group_left (0|1)
 
 Exit status: 0 ok, 1 usage or file error, 2 invalid configuration or stream,
 3 failed run checks (encode --check).
@@ -122,7 +122,6 @@ void apply_cfg(const std::string& text, Options& opt) {
         }
       }
     } else if (key == "read_bp_vector_first") opt.read.bp_vector_before_prefix = num() != 0;
-    else if (key == "read_max_se_bp_programmed") opt.read.max_se_bp_programmed = num() != 0;
     else if (key == "read_smin_actual") opt.read.s_min_actual_groups = num() != 0;
     else if (key == "read_sadmap_group_left") opt.read.sadmap_group_left = num() != 0;
     else throw std::invalid_argument("unknown configuration key: " + key);

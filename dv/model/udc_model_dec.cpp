@@ -112,6 +112,7 @@ GroupOut parse_group(const Format& fmt, const Derived& drv, GroupIn& in, int las
   }
   if (out.mode == Mode::Bp) {
     if (!drv.bp_on) throw DecodeError("BP group while BP is off");
+    if (in.qp < kBpMinQp) throw DecodeError("BP group below the lowest BP QP");
     if (in.unit[0].pos < out.bp.vector) throw DecodeError("BP vector reaches before the line");
   }
   if (out.mode == Mode::Ich && !drv.ich_on) throw DecodeError("ICH group while ICH is off");

@@ -104,6 +104,7 @@ SliceResult encode_slice(const Config& cfg, const Derived& drv, const CodedPictu
         BpIn bp_in = make_bp_input(fmt, src, ctx, cfg.slice_width, l, k);
         if (k >= 2) bp_in.qp = res.groups[n - 2].qp;
         in.bp = bp_decide(bp_in, bp_state, drv.read);
+        if (in.qp < kBpMinQp) in.bp = BpChoice{};
       }
 
       const GroupOut out = code_group(fmt, in);
