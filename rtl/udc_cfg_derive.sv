@@ -56,9 +56,8 @@ module udc_cfg_derive
   localparam int unsigned SminSub = MidLumaBits + MinSubUnitBits;
   localparam int unsigned SminSubPair = MidLumaBits + 2 * MinSubUnitBits;
 
-  // Largest unit sizes: 4 bpc + 3 (luma), 4 bpc + 13 (BP), 4 bpc + 1 (chroma), 8 bpc + 2 (4:2:0).
+  // Largest unit sizes: 4 bpc + 3 (luma), 4 bpc + 1 (chroma), 8 bpc + 2 (4:2:0).
   localparam int unsigned LumaSeBias = 3;
-  localparam int unsigned BpSeBias = 13;
   localparam int unsigned ChromaSeBias = 1;
   localparam int unsigned PairSeBias = 2;
 
@@ -197,9 +196,7 @@ module udc_cfg_derive
   logic                               format_pair;  // a group can code two subsampled chroma units
   logic        [           SminW-1:0] smin;
   logic        [          BpcSeW-1:0] luma_se;
-  logic        [          BpcSeW-1:0] bp_se;
   logic        [          BpcSeW-1:0] chroma_se;
-  logic        [          BpcSeW-1:0] unit_se;
   logic        [          BpcSeW-1:0] format_se;
   logic                               one_col;
   logic        [     SliceGroupW-1:0] budget_groups;  // Ns, or G with two or more columns
@@ -218,12 +215,10 @@ module udc_cfg_derive
 
   // The bpc terms are shifts of a 4-bit value with a small bias.
   assign luma_se = (BpcSeW'(regs_snapshot.bpc) << 2) + BpcSeW'(LumaSeBias);
-  assign bp_se = regs_snapshot.bp_en ? (BpcSeW'(regs_snapshot.bpc) << 2) + BpcSeW'(BpSeBias) : '0;
   assign chroma_se = (regs_snapshot.chroma == Chroma420) ?
       (BpcSeW'(regs_snapshot.bpc) << 3) + BpcSeW'(PairSeBias) :
       (BpcSeW'(regs_snapshot.bpc) << 2) + BpcSeW'(ChromaSeBias);
-  assign unit_se = (bp_se > luma_se) ? bp_se : luma_se;
-  assign format_se = (chroma_se > unit_se) ? chroma_se : unit_se;
+  assign format_se = (chroma_se > luma_se) ? chroma_se : luma_se;
 
 
   // Groups at QPmax must fit the slice with one column and every line with more.
@@ -462,7 +457,7 @@ module udc_cfg_derive
   assign removal_bad = sum_neg || (sum[DelayW-1:0] == '0);
 
   // Codes 8 and 9 in order. Code 10 is never raised, because every configuration that passes
-  // code 9 leaves lag at 7,096 bits or more.
+  // code 9 leaves lag at 7,098 bits or more.
   always_comb begin
     if (work_q.forced_fail) begin
       final_code = StatusForcedSize;

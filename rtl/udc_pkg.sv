@@ -49,6 +49,7 @@ package udc_pkg;
   localparam int unsigned BpVectorW = 5;
   localparam int unsigned BpMinVector = 3;
   localparam int unsigned BpMaxVector = 32;
+  localparam int unsigned BpMinQp = 6;  // a BP luma unit fits 4 bpc + 3 bits from here
   localparam int unsigned QpTableEntries = 16;
   localparam int unsigned NumThresholds = 15;
   localparam int unsigned FracW = 8;

@@ -137,6 +137,8 @@ module udc_pred
       .front_loop_tag         (front_loop_tag),
       .front_loop_flat        (front_loop_flat),
       .front_loop_qp          (front_loop_qp),
+      .rc_loop_qp_valid       (rc_pred_qp_valid),
+      .rc_loop_qp             (rc_pred_qp),
       .front_loop_unit_present(front_loop_unit_present),
       .front_loop_subsampled  (front_loop_subsampled),
       .front_loop_bp_use      (front_loop_bp_use),

@@ -13,6 +13,8 @@ module udc_pred_loop
     input  udc_gtag_t                                                 front_loop_tag,
     input  logic                                                      front_loop_flat,
     input  logic        [      QpW-1:0]                               front_loop_qp,
+    input  logic                                                      rc_loop_qp_valid,
+    input  logic        [      QpW-1:0]                               rc_loop_qp,
     input  logic        [  NumComp-1:0]                               front_loop_unit_present,
     input  logic                                                      front_loop_subsampled,
     input  logic                                                      front_loop_bp_use,
@@ -85,6 +87,9 @@ module udc_pred_loop
   logic       [ GroupPix-1:0][ NumComp-1:0][TermW-1:0] resid_d5;
   logic       [  NumComp-1:0][WidthMax-1:0]            pse_therm_d5;
   logic       [  NumComp-1:0][  WidthW-1:0]            pse_d5;
+  logic                                                bp_use_d5;
+  logic                                                bp_drop_d5;
+  logic       [  NumComp-1:0]                          left_only_d5;
   logic                                                bp_repeat_d5;
   logic       [  NumComp-1:0][  SsLenW-1:0]            len_offset_d5;
   logic       [  NumComp-1:0][ SampleW-1:0]            step_mask_d5;
@@ -99,6 +104,23 @@ module udc_pred_loop
     end
   end
 
+  // BP QP GATE
+  // Below BpMinQp a BP decision is coded as MAP, so the MAP left neighbour and P = a flag
+  // replace those the front end set up for BP. The compare is registered beside the entry
+  // registers to keep it off the left select. BP is 4:4:4 only, so the first line of every
+  // component is the slice's and the line-start value is never needed.
+  logic bp_qp_ok_q4;
+
+  always_ff @(posedge clk) begin
+    if (rc_loop_qp_valid) begin
+      bp_qp_ok_q4 <= rc_loop_qp >= QpW'(BpMinQp);
+    end
+  end
+
+  assign bp_use_d5 = front_loop_bp_use && bp_qp_ok_q4;
+  assign bp_drop_d5 = front_loop_bp_use && !bp_qp_ok_q4;
+  assign left_only_d5 = bp_drop_d5 ? {NumComp{front_loop_tag.first_line}} : front_loop_left_only;
+
   // One-hot AND-OR select of the left source per pixel. A component at its first unit of
   // the line takes the line-start value, which only Cr in group 1 of a subsampled line needs.
   always_comb begin
@@ -110,6 +132,9 @@ module udc_pred_loop
           pick = (k == 0) ? (front_loop_left_sel[j][k] || front_loop_left_first[c]) :
               (front_loop_left_sel[j][k] && !front_loop_left_first[c]);
           left_d5[j][c] = left_d5[j][c] | (left_cand_d5[k][c] & {SampleW{pick}});
+        end
+        if (bp_drop_d5) begin
+          left_d5[j][c] = left_cand_d5[1][c];
         end
       end
     end
@@ -133,7 +158,7 @@ module udc_pred_loop
         a_lt_b = left_d5[j][c] < front_loop_above[j][c];
         c_gt_a = front_loop_corner[j][c] > left_d5[j][c];
         c_lt_a = front_loop_corner[j][c] < left_d5[j][c];
-        pick_left = front_loop_left_only[c] || (front_loop_corner_gt[j][c] && !a_gt_b) ||
+        pick_left = left_only_d5[c] || (front_loop_corner_gt[j][c] && !a_gt_b) ||
             (front_loop_corner_lt[j][c] && !a_lt_b);
         pick_above = (c_gt_a && a_gt_b) || (c_lt_a && a_lt_b);
         resid_d5[j][c] = pick_left ? resid_left :
@@ -157,8 +182,7 @@ module udc_pred_loop
   // Unit length is 4w + offset, because 3w + p = 4w - pse.
   always_comb begin
     logic [SsLenW-1:0] field;
-    field = !front_loop_bp_use ? '0 :
-        bp_repeat_d5 ? SsLenW'(BpRepeatFieldBits) : SsLenW'(BpNewFieldBits);
+    field = !bp_use_d5 ? '0 : bp_repeat_d5 ? SsLenW'(BpRepeatFieldBits) : SsLenW'(BpNewFieldBits);
     len_offset_d5[0] = field + SsLenW'(FlagBits) - SsLenW'(pse_d5[0]);
     for (int c = 1; c < NumComp; c++) begin
       len_offset_d5[c] = SsLenW'(1) - SsLenW'(pse_d5[c]);
@@ -209,7 +233,7 @@ module udc_pred_loop
       qp_q5         <= front_loop_qp;
       present_q5    <= front_loop_unit_present;
       subsampled_q5 <= front_loop_subsampled;
-      bp_use_q5     <= front_loop_bp_use;
+      bp_use_q5     <= bp_use_d5;
       bp_code_q5    <= front_loop_bp_code;
       bp_repeat_q5  <= bp_repeat_d5;
       ich_hit_q5    <= front_loop_ich_hit;

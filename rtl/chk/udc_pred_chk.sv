@@ -25,7 +25,11 @@ module udc_pred_chk
     input logic          [ NumComp-1:0] pred_lbuf_wr_comp,
     input logic                         front_loop_valid,
     input udc_gtag_t                    front_loop_tag,
-    input logic          [ NumComp-1:0] front_loop_unit_present
+    input logic          [ NumComp-1:0] front_loop_unit_present,
+    input logic          [     QpW-1:0] front_loop_qp,
+    input logic                         front_loop_subsampled,
+    input logic                         front_loop_bp_use,
+    input logic          [ NumComp-1:0] front_loop_left_first
 );
 
   localparam int unsigned ExitLatency = 7;
@@ -314,6 +318,39 @@ module udc_pred_chk
     pred_ec_group.mode == ModeMap || pred_ec_group.mode == ModeMid)
   else $error("history or BP mode in a subsampled format");
 
+  // BP QP GATE
+  logic entry_bp_keep;
+
+  assign entry_bp_keep = front_loop_bp_use && (int'(front_loop_qp) >= int'(BpMinQp));
+
+  bp_full_format_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    front_loop_valid && front_loop_bp_use |-> !front_loop_subsampled && front_loop_left_first == '0)
+  else $error("BP decision at the loop entry of a subsampled group or a line start");
+
+  entry_qp_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled)
+    front_loop_valid |-> $past(
+      rc_pred_qp_valid
+  ) && front_loop_qp == $past(
+      rc_pred_qp
+  ))
+  else $error("loop entry QP not the QP answered the cycle before");
+
+  bp_min_qp_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pred_ec_group_valid && pred_ec_group.mode == ModeBp |-> int'(pred_ec_group.qp) >= int'(BpMinQp))
+  else $error("BP group below the lowest BP QP");
+
+  bp_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled)
+    front_loop_valid |=> ##(EntryToExit - 1)
+    (pred_ec_group.mode == ModeMid) || (pred_ec_group.mode == ModeIch) ||
+    ((pred_ec_group.mode == ModeBp) == $past(
+      entry_bp_keep, EntryToExit
+  )))
+  else $error("P-mode group not coded as the BP decision and its QP select");
+
   // LOOP EXIT
   exit_latency_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled)
@@ -450,6 +487,10 @@ module udc_pred_chk
   mode_bp_repeat_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_ec_group_valid && pred_ec_group.mode == ModeBp && pred_ec_group.bp.repeat_vector);
+
+  bp_below_min_qp_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    front_loop_valid && front_loop_bp_use && (int'(front_loop_qp) < int'(BpMinQp)));
 
   line_change_one_cycle_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !settled)

@@ -120,7 +120,10 @@ std::vector<Scenario> scenarios() {
                    {0, with_bp(make_config(64, 10, 128, false, 8, 2)), Qps::Random, Content::Natural},
                    {1, with_bp(make_config(1024, 12, 192, false, 8, 1)), Qps::Model, Content::Edges},
                    {0, with_bp(make_config(64, 10, 128, false, 8, 2)), Qps::Model, Content::Periodic},
-                   {1, with_bp(with_ich(make_config(100, 8, 160, true, 8, 2))), Qps::Walk, Content::Periodic}},
+                   {1, with_bp(with_ich(make_config(100, 8, 160, true, 8, 2))), Qps::Walk, Content::Periodic},
+                   {0, with_bp(make_config(64, 10, 128, false, 8, 2)), Qps::Walk, Content::Periodic},
+                   {1, with_bp(make_config(64, 12, 160, false, 8, 2)), Qps::Random, Content::Periodic},
+                   {0, with_bp(make_config(64, 8, 104, false, 8, 2)), Qps::Model, Content::Periodic}},
                   10,
                   80});
   // Subsampled chroma: one chroma unit in most groups, two in the last group of odd G.
@@ -188,6 +191,7 @@ class LoopTest {
   std::deque<long> await_exit_;
   std::map<uint64_t, long> qp_due_;
   std::array<long, 4> modes_{};
+  long bp_below_qp_ = 0;  // BP decisions coded as MAP below the lowest BP QP
 };
 
 // BP decision input of group k from the source of group k - 2 and the reconstructed line above
@@ -265,6 +269,10 @@ void LoopTest::code_frame(size_t f) {
           udc::BpIn bp_in = bp_input(fmt, coded, ctx, cfg.slice_width, y, l, k);
           if (k >= 2) bp_in.qp = groups_[groups_.size() - 2].qp;
           in.bp = udc::bp_decide(bp_in, bp_state);
+          if (in.bp.use && in.qp < udc::kBpMinQp) {
+            in.bp = udc::BpChoice{};
+            ++bp_below_qp_;
+          }
         }
         e.out = udc::code_group(fmt, in);
         if (spec.qps == Qps::Model) rc.report_size(n, e.out.size);
@@ -481,9 +489,12 @@ int LoopTest::run() {
     verdict_.error(clock_.cycle(), "coverage: ICH is enabled but no group is coded in ICH mode");
   if (bp_frames && modes_[static_cast<size_t>(udc::Mode::Bp)] == 0 && !verdict_.failed())
     verdict_.error(clock_.cycle(), "coverage: BP is enabled but no group is coded in BP mode");
+  if (bp_frames && bp_below_qp_ == 0 && !verdict_.failed())
+    verdict_.error(clock_.cycle(), "coverage: no BP decision falls below the lowest BP QP");
   verdict_.note(std::to_string(total) + " groups, " + std::to_string(modes_[0]) + " MAP, " +
                 std::to_string(modes_[2]) + " midpoint, " + std::to_string(modes_[3]) + " ICH, " +
-                std::to_string(modes_[1]) + " BP");
+                std::to_string(modes_[1]) + " BP, " + std::to_string(bp_below_qp_) + " BP decisions below QP " +
+                std::to_string(udc::kBpMinQp));
   return verdict_.finish();
 }
 
