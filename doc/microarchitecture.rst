@@ -156,6 +156,14 @@ allowed vector and never wins. Group ``n`` arrives at least 6 cycles after group
 and for ``k < 2``. The loop decides the ``10 111`` repeat, because only groups
 coded in BP mode set the line's last vector.
 
+The decision does not see the group's own QP, which arrives only at the loop
+entry. The loop registers ``QP >= BpMinQp`` (6) from the rate controller's
+answer (``rc_loop_qp``), beside the entry registers of the same group. Below
+it the loop drops ``use_bp``, restores the ``P = a`` flag of MAP, and a mux
+after the left select takes the last pixel of the previous group as the left
+neighbour, in place of the BP reference the front end selected. That mux is
+the only addition to the loop's first cycle.
+
 Index colour history
 ~~~~~~~~~~~~~~~~~~~~
 

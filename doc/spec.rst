@@ -207,6 +207,16 @@ pixels to the left. Every reference lies in the previous 32 reconstructed
 pixels and outside the current group. A vector is allowed only when
 ``i - v >= 0``. BP exists in 4:4:4 only and only when enabled in the header.
 
+A group can be coded with BP only when its QP is at least ``QPbp = 6``, at
+every depth. A BP luma unit of width ``w`` after a predicted size of 0 takes
+``1 + 10 + (w + 2) + 3w = 4w + 13`` bits (flag, mode field with the vector,
+prefix and residuals), the most a BP luma unit of that width can take. With
+``w`` at most ``mw(0) = bpc - floor(QP / 2)`` this is at most ``4 x bpc + 1``
+from ``QP = 6`` on and ``4 x bpc + 5`` at ``QP = 4`` and 5. From ``QPbp`` on a
+BP luma unit therefore fits the P-mode term of ``maxSe`` (see `Substream
+multiplexing`_), and BP adds no term of its own. A decoder rejects a BP group
+below ``QPbp``.
+
 Quantization and reconstruction in P-mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -432,8 +442,7 @@ shifter per substream requests them, so the decoder never has to look ahead.
 
 Maximum unit size ``maxSe``, the same for every substream, is the largest of:
 
-* ``4 x bpc + 3`` (a MAP luma unit with mode field and flag);
-* ``4 x bpc + 13`` when BP is enabled;
+* ``4 x bpc + 3`` (a P-mode luma unit with mode field and flag);
 * ``4 x bpc + 1`` (a chroma unit), or ``8 x bpc + 2`` in 4:2:0;
 * ``ceil(B / G)`` (substream 0 bits of a stuffed group).
 
@@ -646,8 +655,8 @@ other columns' chunks of the next picture line. ``Smin`` follows from
 ``QPmax`` and the minimum unit lengths, on which the mux delay ``M`` rests.
 
 The smallest slice width that passes code 8 with two or more columns, for
-4:4:4 at 10 bpc without BP (``Smin = 17``, ``maxSe = 43``, ``X = 174``), is
-the same for 2, 3 and 4 columns:
+4:4:4 at 10 bpc with or without BP (``Smin = 17``, ``maxSe = 43``,
+``X = 174``), is the same for 2, 3 and 4 columns:
 
 =====  ======  ========================================================
 bpp    Width   Note
@@ -669,9 +678,11 @@ Code 10 is not raised because no configuration that passes code 9 can reach
 ``gap = 0``, and ``lag`` does not depend on ``slice_height``. At
 ``gap = 0``, over every legal ``slice_width``, column count, ``bpc``, format,
 ``bpp16`` and ``BP_EN``, with slice heights 8, 63 and 64, the smallest
-``lag`` of a configuration that passes codes 1 to 9 is 7,096 bits (one
-column of width 1,024, 4:4:4 at 12 bpc, ``bpp16 = 188``, BP enabled). The
-block still derives ``lag`` for the rate buffer schedule.
+``lag`` of a configuration that passes codes 1 to 9 is 7,098 bits (one
+column of width 1,024, 4:2:0 at 12 bpc, ``bpp16 = 188``, among others), and
+7,126 bits with BP enabled (one column of width 1,024, 4:4:4 at 12 bpc,
+``bpp16 = 188``). The block still derives ``lag`` for the rate buffer
+schedule.
 
 Reference encoder decisions
 ---------------------------
@@ -689,8 +700,9 @@ unit) differ by at most ``flat_threshold << (cbd(c) - 8)``.
 Mode
 ~~~~
 
-With ``SP`` the size of the group in P-mode (MAP, or BP when BP is chosen
-below), ``SM`` its size in midpoint mode and ``SI`` its size in ICH mode:
+With ``SP`` the size of the group in P-mode (BP when BP is chosen below and
+the group's QP is at least ``QPbp``, else MAP), ``SM`` its size in midpoint
+mode and ``SI`` its size in ICH mode:
 
 1. The candidate is P-mode when P-mode is allowed and ``SP <= SM``, else
    midpoint mode.
@@ -736,6 +748,11 @@ first group ``n - 2`` that does not win. Without the entry rule the best of up
 to 30 vectors beats ``SADmap`` on noise by chance, and the group pays the mode
 bits for a prediction no better than MAP. Two groups in a row with one vector
 also let most BP groups use the repeat code.
+
+A group that BP is chosen for is coded with BP only when its own QP, the QP
+the rate controller gives group ``n``, is at least ``QPbp``. Below ``QPbp`` the
+group is coded exactly as when BP is not chosen, with MAP as its P-mode. The
+decision and ``on`` do not depend on the QP of group ``n``.
 
 ``on`` follows the decision, whichever mode the group is then coded in. A
 group coded in BP mode codes ``10 111`` when its vector equals the vector of
