@@ -122,13 +122,17 @@ Link stall at the smallest lag budget
 A core codes at most one group every 3 cycles and a group adds at most
 ``ceil(B / G)`` bits to its rate buffer, so the budget allows a link stall of
 ``3 x lag / ceil(B / G)`` cycles, rounded down. ``stall_margin`` runs the set
-with the smallest budget (7,096 bits, one column of width 1,024, 4:4:4 at
-12 bpc, ``bpp16 = 188``, BP on), which allows 591 cycles. A stall after a given
+with the smallest budget (7,098 bits, one column of width 1,024, 4:2:0 YCbCr
+at 12 bpc, ``bpp16 = 188``), which allows 591 cycles. ``stall_margin_bp`` runs
+the smallest budget with BP on (7,126 bits, the same width in 4:4:4 RGB at
+12 bpc, ``bpp16 = 188``), which allows 593 cycles. A stall after a given
 packet runs exactly like any longer one until it ends, so one stall of 4,000
 cycles shows the first cycle of ``UNDERFLOW``, and shorter stalls step down
 from there to the longest one that leaves it clear. The allowed stall must
 pass every check with ``UNDERFLOW`` clear. After packets 3, 9 and 14 the
-longest stall without ``UNDERFLOW`` was 645 cycles, a margin of 54 cycles.
+longest stall without ``UNDERFLOW`` was 645 cycles in ``stall_margin``, a
+margin of 54 cycles, and 651 cycles in ``stall_margin_bp``, a margin of 58
+cycles (``make test``).
 
 Frame changes
 ~~~~~~~~~~~~~
@@ -187,7 +191,8 @@ spilled chroma word at a frame change          ``line_store_spill``: input
                                                cycles of both frames, and the
                                                write-back of the last and
                                                first group on every core
-link stall at the smallest lag budget          ``stall_margin``: allowed
+link stall at the smallest lag budget, and at  ``stall_margin`` and
+the smallest with BP on                        ``stall_margin_bp``: allowed
                                                stall, longest stall without
                                                ``UNDERFLOW`` and the margin
 reset alone, in mid-traffic, and an access in  ``reset_phases`` (idle, input,
