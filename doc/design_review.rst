@@ -167,6 +167,62 @@ direction of ``Drb`` after which a slice's bytes are due early, and ``Xs``
 missing from the latency guarantee) and were corrected. The stall margin at
 the smallest lag budget (7,096 bits) was under 45 cycles.
 
+The block-prediction decision was changed later (a bias for the mode bits at
+the QP of group ``n - 2``, entry after two wins with one vector) together with
+``maxSe``, which lost its BP term in exchange for a lowest QP of BP groups. A
+reviewer with no part in the change read the specification and the model's
+decision code and worked the first groups of a line, ties at the bias, history
+and midpoint groups between BP groups, the QP crossing the bound between
+groups ``n - 2`` and ``n``, the repeat code after a suppressed BP group, and
+the largest unit of every mode at 8, 10 and 12 bits through it. The rows below
+are what was shown. The decision itself held in every case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - With the BP term gone from ``maxSe`` and the QP bound stated only as an
+       encoder decision, an 8-bit BP group at QP 0 after a group of residual
+       size 0 takes 45 bits of substream 0 against a ``maxSe`` of 35, so a
+       decoder's funnel runs dry. A model copy without the bound failed its
+       size check at 8, 10 and 12 bits.
+     - high
+     - ``QPbp = 6`` is a bitstream rule of P-mode with BP, the same at every
+       depth, and a decoder rejects a BP group below it. The largest BP luma
+       unit from ``QPbp`` on is ``4 x bpc + 1`` bits.
+     - model self-test (every width, size and code at 8, 10 and 12 bits),
+       ``bp_min_qp_a`` in every run, ``unit/loop`` (``loop_bp``)
+   * - L2
+     - A decision suppressed by the bound left ``on`` undefined: with ``on``
+       following the decision, 10-bit group 39 after a suppressed group 38
+       codes midpoint and group 40 BP with the repeat code, and with ``on``
+       cleared both code MAP. Both streams decode, so an encoder and its model
+       could disagree.
+     - medium
+     - ``on`` follows the decision, whatever mode the group is coded in.
+     - ``unit/loop`` (``loop_bp``), ``latency_sweep_mode``, every test's
+       comparison of the model's bytes with the design's
+   * - L3
+     - The smallest lag budget given for code 10, 7,096 bits, came from a BP
+       set whose ``X`` no longer grows with BP. A sweep of every legal
+       configuration gives 7,098 bits (one column, width 1,024, 4:2:0,
+       12 bpc, ``bpp16`` 188).
+     - medium
+     - The specification gives 7,098 bits, and the stall test moved to that
+       set.
+     - ``stall_margin``, ``stall_margin_bp``, ``cfg_derive_sweep``
+   * - L4
+     - The ``maxSe`` list and the code-8 example still named BP.
+     - low
+     - Wording corrected.
+     - none (text)
+
 Faults found while building
 ---------------------------
 
