@@ -3,8 +3,28 @@
 set summary [open $::env(REPORTS_DIR)/udc_pnr.txt w]
 set failures {}
 
-# ROUTING
+# SIZE
+# Fill, tap and decap cells are left out of the cell count and the utilization.
 set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master isEndCap] || [string match -nocase "*tap*" [$master getName]] ||
+      [string match -nocase "*decap*" [$master getName]]} {
+    continue
+  }
+  incr cells
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
+puts $summary "cells $cells"
+puts $summary [format "core area %.1f um2" $core_area]
+puts $summary [format "utilization %.1f%%" [expr {100.0 * $cell_area / $core_area}]]
+
+# ROUTING
 set open_nets 0
 foreach net [$block getNets] {
   if {[$net isSpecial]} {
