@@ -84,8 +84,9 @@ latency_sweep_content   content: flat, gradients, text, glyphs, periodic,
                         noise, test pattern
 latency_sweep_qp        QP level: table held at 0, at QPmax / 2, at QPmax,
                         periodic frame
-latency_sweep_hits      history hits: flat, test pattern, text, glyphs, each
-                        with at least one ICH group
+latency_sweep_hits      history hits: none (flat), 128 of 11,008 groups
+                        (colour bars), test pattern, text, glyphs, each
+                        after the first with at least one ICH group
 latency_sweep_mode      prediction mode: MAP (flat), BP (periodic), midpoint
                         (noise), ICH (glyphs), each with a group of its mode
 latency_sweep_420       4:2:0 content with the tools off
