@@ -21,12 +21,13 @@ module udc_rst_sync #(
   end
 
   // A copy of the last stage feeds logic, so that no data pin hangs on the
-  // unbuffered reset tree before placement.
+  // unbuffered reset tree before placement. It is set once rather than
+  // shifted, because synthesis merges two flops with the same input.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= 1'b0;
-    end else begin
-      run_q <= rst_sync_q[Stages-2];
+    end else if (rst_sync_q[Stages-2]) begin
+      run_q <= 1'b1;
     end
   end
 
