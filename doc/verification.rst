@@ -277,7 +277,7 @@ any mutant ran. ``run_mutants.sh`` applies each fault to a copy of ``rtl/``,
 never to the design itself, and runs its test. A build error is not a kill.
 The rows of the units listed in ``units_in_ci.txt`` run in CI, which is now
 every unit. A row leaves the table only when its line is gone or it does not
-build, and later draws only add rows. A survivor proved equivalent by eqy is
+build, and later draws only add rows. A survivor proved equivalent is
 listed in ``equivalent.txt`` with the command that proves it (``equiv.sh``).
 ``make mutants`` runs these proofs too, each under ``EQUIV_TIMEOUT`` seconds
 (1,800 by default, doubled by ``.ci/run`` under eight cores), and a proof
@@ -373,10 +373,14 @@ m62         history hit without a valid candidate             killed (unit/loop)
 
 m50 and m60 turn a ``>`` into ``>=`` in a select between the two values
 compared. The two compares differ only when the values are equal, where both
-arms give the same result, so no test can catch them. ``equiv.sh`` proves both
-with eqy. It tries yosys's SAT induction on each partition before SymbiYosys,
-because that takes well under a second per partition where SymbiYosys takes
-seconds.
+arms give the same result, so no test can catch them. m12 turns a ``<`` into
+``<=`` in the saturation of the rate controller, where the equal value
+saturates to itself. ``equiv.sh`` with ``METHOD=induct`` proves all three with
+yosys's ``equiv_simple`` and ``equiv_induct`` on the flattened module, in one
+process. With eqy the same proofs split into 5,501 (m12) and 10,288 (m50)
+partitions, each proved in its own process, and m12 and m50 ran past their
+30-minute limit in ``make mutants``. The induction path proved m50 (43,534
+matched nets) in under 7 minutes and m60 in 21 s on the loaded machine.
 
 m51 survives its test. It changes only the packer's output words at and past
 ``ec_smux_count``. The mux merges only the counted words, and the words it

@@ -49,9 +49,11 @@ source_path() {
 # the mutant changes by construction fails its first cycle even when the
 # outputs agree from reset on. BLACKLIST names such nets, and the proof then
 # uses yosys's equiv_induct directly, which assumes every matched net equal in
-# the cycles before the one it proves.
-if [[ -n ${BLACKLIST:-} ]]; then
-  printf '%s\n' $BLACKLIST >"$work/blacklist.txt"
+# the cycles before the one it proves. METHOD=induct takes the same path with
+# nothing blacklisted, which proves a large module in one process where eqy
+# runs thousands of partitions.
+if [[ -n ${BLACKLIST:-} || ${METHOD:-} == induct ]]; then
+  printf '%s\n' ${BLACKLIST:-} >"$work/blacklist.txt"
   {
     for side in gold gate; do
       printf 'read_slang --top %s %s\n' "$top" "$(for s in $sources; do source_path "$side" "$s"; done)"
@@ -59,7 +61,11 @@ if [[ -n ${BLACKLIST:-} ]]; then
       printf 'rename %s %s\ndesign -stash %s\n' "$top" "$side" "$side"
     done
     printf 'design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n'
-    printf 'equiv_make -blacklist %s gold gate equiv\nhierarchy -top equiv\n' "$work/blacklist.txt"
+    if [[ -n ${BLACKLIST:-} ]]; then
+      printf 'equiv_make -blacklist %s gold gate equiv\nhierarchy -top equiv\n' "$work/blacklist.txt"
+    else
+      printf 'equiv_make gold gate equiv\nhierarchy -top equiv\n'
+    fi
     printf 'equiv_simple -seq 2\nequiv_induct -seq 2\nequiv_status -assert\n'
   } >"$work/$id.ys"
   if yosys -q -l "$work/yosys.log" "$work/$id.ys" >/dev/null 2>&1 &&
