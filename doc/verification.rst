@@ -380,7 +380,8 @@ yosys's ``equiv_simple`` and ``equiv_induct`` on the flattened module, in one
 process. With eqy the same proofs split into 5,501 (m12) and 10,288 (m50)
 partitions, each proved in its own process, and m12 and m50 ran past their
 30-minute limit in ``make mutants``. The induction path proved m50 (43,534
-matched nets) in under 7 minutes and m60 in 21 s on the loaded machine.
+matched nets) in under 7 minutes, m12 in 3 minutes and m60 in 21 s on the
+loaded machine.
 
 m51 survives its test. It changes only the packer's output words at and past
 ``ec_smux_count``. The mux merges only the counted words, and the words it
