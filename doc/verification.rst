@@ -614,8 +614,10 @@ run spent 10 of its 22 minutes on its last step. These four runs take about
 30 CPU-minutes together. The figures were measured with two proofs at a time,
 before the runner took its parallelism from ``nproc``, and ``make formal`` has
 not been run in full since. Each proof fails after ``FORMAL_TIMEOUT`` seconds,
-3,600 by default because the request-order proof took 2,197 s on the loaded
-machine, and ``.ci/run`` doubles it on a machine with fewer than eight cores.
+5,400 by default because the request-order proof took 2,197 s in its first
+run and 3,333 s (49 CPU-minutes for the whole ``make formal``) in a
+``.ci/run`` at a load average near 20, and ``.ci/run`` raises it to 6,000 on
+a machine with fewer than eight cores.
 
 The request-order row is from one run on the loaded shared machine, beside
 two other proofs, with 20.7 CPU-minutes of its 37 minutes spent by the

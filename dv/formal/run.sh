@@ -5,7 +5,7 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 cd "$root"
 build=${BUILD:-build}
 out=$build/formal
-limit=${FORMAL_TIMEOUT:-3600}
+limit=${FORMAL_TIMEOUT:-5400}
 cores=$(nproc)
 parallel=${FORMAL_JOBS:-$((cores > 3 ? cores / 2 : 1))}
 export TMPDIR=/tmp
