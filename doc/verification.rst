@@ -746,8 +746,10 @@ File                    Point                        Reason
 Results
 ~~~~~~~
 
-The table gives the figures of ``make coverage`` on the current design, with
-the exclusions applied. The structural tops have no points, and neither have
+The table gives the figures of ``make coverage`` after ``make test`` on a
+clean clone of the design with the history split, the load strobe and the BP
+gate, with the exclusions applied. The structural tops (``udc_ich.sv`` among
+them) have no points, and neither have
 the packages. Verilator 5.052 writes no point for a function declared in a
 package (a two-arm function in a package gave none in a small test), so the
 functions of ``udc_pkg.sv``, ``udc_rc_pkg.sv`` and ``udc_ram_pkg.sv`` are not
@@ -757,38 +759,35 @@ counted. They are exercised by the tests of the units that call them.
 File                    Lines               Branches
 ======================  ==================  ==================
 ``udc_cfg.sv``          42/42 (100.0%)      24/24 (100.0%)
-``udc_cfg_derive.sv``   314/314 (100.0%)    80/80 (100.0%)
+``udc_cfg_derive.sv``   312/312 (100.0%)    76/76 (100.0%)
 ``udc_cfg_regs.sv``     211/211 (100.0%)    18/18 (100.0%)
 ``udc_ec.sv``           167/167 (100.0%)    44/44 (100.0%)
 ``udc_ec_packer.sv``    84/84 (100.0%)      23/23 (100.0%)
-``udc_ich.sv``          294/294 (100.0%)    84/84 (100.0%)
+``udc_ich_lookup.sv``   235/235 (100.0%)    66/66 (100.0%)
+``udc_ich_store.sv``    81/81 (100.0%)      26/26 (100.0%)
 ``udc_ife.sv``          70/70 (100.0%)      38/38 (100.0%)
 ``udc_ife_csc.sv``      44/44 (100.0%)      12/12 (100.0%)
 ``udc_ife_deal.sv``     162/162 (100.0%)    62/62 (100.0%)
 ``udc_lbuf.sv``         70/70 (100.0%)      24/24 (100.0%)
 ``udc_lbuf_lane.sv``    132/132 (100.0%)    46/46 (100.0%)
 ``udc_pkt.sv``          227/227 (100.0%)    60/60 (100.0%)
-``udc_pred_bp.sv``      167/167 (100.0%)    40/40 (100.0%)
-``udc_pred_front.sv``   214/214 (100.0%)    34/34 (100.0%)
-``udc_pred_loop.sv``    233/233 (100.0%)    50/50 (100.0%)
+``udc_pred_bp.sv``      179/179 (100.0%)    44/44 (100.0%)
+``udc_pred_front.sv``   213/213 (100.0%)    34/34 (100.0%)
+``udc_pred_loop.sv``    238/238 (100.0%)    56/56 (100.0%)
 ``udc_ram_1r1w.sv``     6/6 (100.0%)        4/4 (100.0%)
 ``udc_ram_sp.sv``       6/6 (100.0%)        4/4 (100.0%)
 ``udc_rate_seq.sv``     42/42 (100.0%)      11/11 (100.0%)
-``udc_rbuf.sv``         71/71 (100.0%)      14/14 (100.0%)
+``udc_rbuf.sv``         78/78 (100.0%)      16/16 (100.0%)
 ``udc_rbuf_sched.sv``   185/185 (100.0%)    44/44 (100.0%)
-``udc_rbuf_store.sv``   221/221 (100.0%)    70/70 (100.0%)
-``udc_rc.sv``           249/254 (98.0%)     111/112 (99.1%)
-``udc_rc_set.sv``       109/109 (100.0%)    20/20 (100.0%)
-``udc_rst_sync.sv``     5/5 (100.0%)        2/2 (100.0%)
+``udc_rbuf_store.sv``   215/215 (100.0%)    68/68 (100.0%)
+``udc_rc.sv``           257/257 (100.0%)    110/110 (100.0%)
+``udc_rc_set.sv``       114/114 (100.0%)    22/22 (100.0%)
+``udc_rst_sync.sv``     10/10 (100.0%)      4/4 (100.0%)
 ``udc_smux.sv``         187/187 (100.0%)    76/76 (100.0%)
 ``udc_smux_fifo.sv``    81/81 (100.0%)      28/28 (100.0%)
 ``udc_stat.sv``         113/113 (100.0%)    30/30 (100.0%)
-Total                   3706/3711 (99.9%)   1053/1054 (99.9%)
+Total                   3761/3761 (100.0%)  1070/1070 (100.0%)
 ======================  ==================  ==================
-
-The row of ``udc_ich.sv`` was measured before the history unit was split into
-``udc_ich_lookup.sv`` and ``udc_ich_store.sv``. ``make coverage`` has not been
-run on the split, so the halves have no figures yet.
 
 Cover points
 ~~~~~~~~~~~~
