@@ -14,9 +14,9 @@ unit=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
 model_dir=$(cd "$unit/../model" && pwd)
 
 case $test_name in
-  rc) top=udc_rc_tb exe=udc_rc_test bench=("$unit/rc/udc_rc_tb.sv" "$unit/rc/udc_rc_test.cpp") ;;
-  loop) top=udc_loop_tb exe=udc_loop_test bench=("$unit/loop/udc_loop_tb.sv" "$unit/loop/udc_loop_test.cpp") ;;
-  smux) top=udc_mux_tb exe=udc_mux_test bench=("$unit/smux/udc_mux_tb.sv" "$unit/smux/udc_mux_test.cpp") ;;
+  rc) top=udc_rc_tb exe=udc_rc_test bench=("$unit/common/udc_unit_sets_load.sv" "$unit/rc/udc_rc_tb.sv" "$unit/rc/udc_rc_test.cpp") ;;
+  loop) top=udc_loop_tb exe=udc_loop_test bench=("$unit/common/udc_unit_sets_load.sv" "$unit/loop/udc_loop_tb.sv" "$unit/loop/udc_loop_test.cpp") ;;
+  smux) top=udc_mux_tb exe=udc_mux_test bench=("$unit/common/udc_unit_sets_load.sv" "$unit/smux/udc_mux_tb.sv" "$unit/smux/udc_mux_test.cpp") ;;
   ich) top=udc_ich_tb exe=udc_ich_test bench=("$unit/ich/udc_ich_tb.sv" "$unit/ich/udc_ich_test.cpp") ;;
   bp) top=udc_bp_tb exe=udc_bp_test bench=("$unit/bp/udc_bp_tb.sv" "$unit/bp/udc_bp_test.cpp") ;;
   *)

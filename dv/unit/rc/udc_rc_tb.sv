@@ -24,22 +24,14 @@ module udc_rc_tb
   assign tb_tag_bits = 16'($bits(udc_gtag_t));
 
   // SET LOAD STROBE
-  // The harness writes cfg_sets directly, so the bench strobes each change in the cycle
-  // it shows, as the configuration unit does after a bind.
-  udc_cfg_sets_t       sets_seen_q;
-  logic          [1:0] cfg_sets_load;
+  logic [1:0] cfg_sets_load;
 
-  for (genvar set = 0; set < 2; set++) begin : gen_load
-    assign cfg_sets_load[set] = cfg_sets[set] != sets_seen_q[set];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sets_seen_q <= '0;
-    end else if (cfg_sets_load != '0) begin
-      sets_seen_q <= cfg_sets;
-    end
-  end
+  udc_unit_sets_load u_sets_load (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_sets     (cfg_sets),
+      .cfg_sets_load(cfg_sets_load)
+  );
 
   udc_rc u_rc (
       .clk                 (clk),
