@@ -16,8 +16,11 @@ set_output_delay -clock clk -max [expr {$clock_period * $output_max_fraction}] [
 set_output_delay -clock clk -min [expr {$clock_period * $output_min_fraction}] [all_outputs]
 
 # ASYNCHRONOUS RESET
-# rst_n only reaches the reset synchronizers, which release it on the clock.
+# At the top rst_n reaches only the reset synchronizer, which releases it on the clock.
+# A unit's rst_n is driven by that synchronizer and reaches every flop, so there it keeps
+# the input delays above and its release is timed by the recovery and removal checks.
+# Synthesis turns those checks off, because its reset nets are not yet buffered.
 set reset_ports [get_ports -quiet rst_n]
-if {[llength $reset_ports] > 0} {
+if {[llength $reset_ports] > 0 && [current_design] eq "udc_top"} {
   set_false_path -from $reset_ports
 }
