@@ -46,9 +46,10 @@ Plan review
      - Noise at 6 bpp with a permissive table overflowed during the initial
        delay, when nothing is removed.
      - high
-     - The cap is ``min(R(n), SBX - Z(n))``, so the coded bits never run
-       ahead of the rate, and validation rejects a forced group larger than
-       the per-group rate (code 8).
+     - The cap is ``min(R(n) + J x rq, E(n))`` (the credit ``J`` came with
+       row B7), so the coded bits never run more than ``J`` groups ahead of
+       the rate, and validation rejects a forced group larger than the
+       per-group rate (code 8).
      - ``noise_6bpp_permissive``, ``cfg_validation``, ``cfg_derive_sweep``;
        ``make formal`` (occupancy bound, bounded to one slice)
    * - R5
@@ -79,7 +80,8 @@ Plan review
        16 could not validate.
      - medium
      - 16-bit mux words and a 5-bit minimum unit length give ``M`` of 13 to
-       22 groups, and L = 16 validates (8-bit, m = 1, 8 bpp with BP off).
+       26 groups (26 in 12-bit 4:2:0), and L = 16 validates (8-bit, m = 1,
+       8 bpp with BP off).
      - ``cfg_validation``, ``latency_l16``, ``latency_tools`` (L = 16 with
        ICH); ``make formal`` at L = 16 (bounded)
    * - R9

@@ -4,8 +4,8 @@ Uyuni-DCE interface
 The block has one clock and one reset. Pixels enter on a 144-bit AXI4-Stream
 slave, the compressed stream leaves on a 64-bit AXI4-Stream master, and
 software reaches the registers through an APB4 slave on the same clock. The
-bitstream and every derived value are defined in the codec specification
-(``doc/spec.rst``), which this note refers to as the specification.
+bitstream and every derived value are defined in the Uyuni-DCE codec
+specification, which this note refers to as the specification.
 
 Ports
 -----
@@ -55,14 +55,19 @@ component 2 B or Cr.
 
 A line is ``pic_width / 4`` beats, the last with ``tlast``. The first beat of a
 frame has ``tuser``. Lines can follow each other with no idle cycle. The input
-is stalled (``s_axis_tready`` low) only when the deal buffer of the column
-being fed has reached its admission limit (``dlim`` pixels), when a rate buffer
-has run out of physical space, when a start of frame waits for a free active
-set, for the padding of a broken frame or for the hold after a frame whose set
-has a larger ``D`` (see the specification's latency section), and during
-reset. With four slice
-columns, lines of ``pic_width / 4`` beats arriving at full rate and a link that
-accepts the configured rate, the input is never stalled.
+is stalled (``s_axis_tready`` low) only in these cases:
+
+* the deal buffer of the column being fed holds its admission limit
+  (``dlim`` pixels not yet issued to the slice core), which happens at full
+  input rate with fewer than four columns and while a slice core is stopped
+  (see `Compressed output`_);
+* a start of frame waits for a free active set, for the padding of a broken
+  frame or for the hold after a frame whose set has a larger ``D`` (see the
+  specification's Latency section);
+* reset.
+
+With four slice columns, lines of ``pic_width / 4`` beats arriving at full rate
+and a link that accepts the configured rate, the input is never stalled.
 
 When the block is disabled at a start of frame, or no valid configuration has
 been committed, the frame's beats are accepted and dropped and nothing is sent.
@@ -89,11 +94,19 @@ laid out as the specification's output framing section describes. The block
 sends a beat once its bytes are due and present. Once ``m_axis_tvalid`` is
 asserted, the beat and its signals stay unchanged until accepted.
 
-The link may stall at any time. The rate buffers absorb a stall of up to the
-derived lag budget (``DRV_LAG``). If a slice core would run out of physical
-rate-buffer space, it stops at a group boundary, its deal buffer fills, the
-input stalls and the sticky ``UNDERFLOW`` status bit is raised. Nothing is lost
-or reordered.
+The link may stall at any time. Each slice core's rate buffer absorbs a
+backlog of up to the derived lag budget (``DRV_LAG`` bits) beyond the
+interleave backlog ``Bint`` of the specification's Derived values and one
+64-bit beat. When the bits that are due but not yet taken by the link pass
+``DRV_LAG + Bint + 64``, or the core's 32 slice records are nearly all in use,
+the core stops at a group boundary, its deal buffer fills, the input stalls
+and the sticky ``UNDERFLOW`` status bit is raised.
+
+After a start of frame under a set with a smaller lag budget, the previous
+frame's bytes can still exceed the new budget while the new frame is written.
+The core then stops only when its rate buffer would run out of physical space
+(``Rphys``), and ``UNDERFLOW`` is not raised. Nothing is lost or reordered in
+either case.
 
 Latency
 ~~~~~~~
@@ -117,9 +130,10 @@ cycle after the release is served normally.
 Registers
 ---------
 
-Registers are 32 bits at word-aligned byte addresses. An access completes in
-one cycle after ``penable`` (``pready`` high), except during reset. Writes
-honour ``pstrb``. ``pslverr`` is raised, and the access has no effect, for an
+Registers are 32 bits at word-aligned byte addresses. Every access completes
+without wait states: ``pready`` is high in the first cycle of the access phase.
+During reset ``pready`` stays low, and an access held across the release
+completes in the second cycle after it. Writes honour ``pstrb``. ``pslverr`` is raised, and the access has no effect, for an
 unmapped address, an address that is not word aligned, and a write to a
 read-only register. Reads of reserved bits return 0.
 
@@ -127,7 +141,7 @@ read-only register. Reads of reserved bits return 0.
 Offset   Name             Access  Purpose
 =======  ===============  ======  =========================================
 0x000    ``ID``           RO      ``0x55444345``
-0x004    ``VERSION``      RO      ``0x00010000``
+0x004    ``VERSION``      RO      ``0x00010000``, release 1.0
 0x008    ``CTRL``         RW      enable and coding tools (pending)
 0x00C    ``COMMIT``       WO      commit the pending registers
 0x010    ``STATUS``       RO      configuration and frame state
@@ -162,6 +176,8 @@ Fields
 =================  ======  =====================  ======  ===========================
 Register           Bits    Field                  Reset   Meaning
 =================  ======  =====================  ======  ===========================
+``VERSION``        15:0    ``MINOR``              0       minor release
+                   31:16   ``MAJOR``              1       major release
 ``CTRL``           0       ``ENABLE``             0       code frames
                    1       ``ICH_EN``             0       allow ICH mode
                    2       ``BP_EN``              0       allow block prediction
@@ -214,6 +230,12 @@ Register           Bits    Field                  Reset   Meaning
 ``DRV_LAG``        16:0    ``LAG``                0       bits, two's complement
 ``DRV_DEAL``       9:0     ``DLIM``               0       pixels
 ``DRV_SLICE``      19:0    ``SB``                 0       bits
+``FRAME_COUNT``    31:0    ``COUNT``              0       frames, wraps
+``FRAME_BYTES``    31:0    ``BYTES``              0       header and line packets
+``FRAME_BITS``     31:0    ``BITS``               0       group sizes with
+                                                          padding, no stuffing
+``FRAME_STUFF``    31:0    ``STUFF``              0       stuffing bits
+``QP_HISTn``       26:0    ``GROUPS``             0       groups coded at QP ``n``
 =================  ======  =====================  ======  ===========================
 
 ``THRESH3`` bits 31:24 are reserved. Reset values of the QP table, entries 0 to
@@ -227,22 +249,22 @@ size, so one QP is four times as coarse a share of the range at 8 bits as at
 depths, measured by ``corpus_depths_tables`` (``make test``) against the reset
 values in ``corpus_depths``:
 
-=====  ====================================================  ============
-Depth  QP table, entries 0 to 15                             ``FLAT_QP``
-=====  ====================================================  ============
-8      0, 0, 0, 0, 0, 1, 2, 3, 4, 5, 6, 6, 8, 9, 10, 12      2
-10     reset values                                          2
+=====  =====================================================  ============
+Depth  QP table, entries 0 to 15                              ``FLAT_QP``
+=====  =====================================================  ============
+8      0, 0, 0, 0, 0, 1, 2, 3, 4, 5, 6, 6, 8, 9, 10, 12       2
+10     reset values                                           2
 12     0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 13, 14, 16, 18, 20  4
-=====  ====================================================  ============
+=====  =====================================================  ============
 
 The register header gives the register words as ``UDC_QP_TABLE*_BPC8``,
 ``UDC_QP_TABLE*_BPC12`` and ``UDC_RC_CTRL_BPC12``.
 
 The derived registers hold the values of the last finished derivation. They
 are defined only when that derivation ended valid (``CODE`` 0); after a
-failure they can hold partial values. ``QP_HIST``, ``FRAME_BYTES``, ``FRAME_BITS`` and ``FRAME_STUFF`` hold
-the values of the last frame whose last packet was sent, and ``FRAME_COUNT``
-counts such frames, wrapping at 2^32.
+failure they can hold partial values. ``QP_HIST``, ``FRAME_BYTES``,
+``FRAME_BITS`` and ``FRAME_STUFF`` hold the values of the last frame whose last
+packet was sent, and ``FRAME_COUNT`` counts such frames, wrapping at 2^32.
 
 Configuration sets
 ------------------
@@ -284,6 +306,9 @@ frame                                       takes the older ready set and the
 pending write and end of derivation         independent; the snapshot is not
                                             touched
 W1C clear and a new event on the same bit   the bit stays set
+``IRQ_ENABLE`` write and a new event        both take effect, and ``irq``
+                                            follows the new bits from the
+                                            next cycle
 a frame's last packet and a start of        the start of frame can be accepted
 frame that waits for a free set             from the second cycle after the
                                             cycle in which the frame's last

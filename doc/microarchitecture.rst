@@ -42,10 +42,12 @@ under a frame.
 
 A set is quasi-static, so every unit registers what it derives from a set,
 one copy per set, instead of decoding ``cfg_sets`` in its datapath. A slice
-core reads a new set no earlier than ``CfgSettleCycles`` (4) cycles after it
-shows on ``cfg_sets``, which leaves room for those registers. The front end
-issues the first group of a frame no earlier than 5 cycles after
-``ife_cfg_start``, and its checker asserts the bound.
+core reads a new set no earlier than 4 cycles after it shows on ``cfg_sets``,
+which leaves room for those registers. The front end issues the first group
+of a frame no earlier than 5 cycles after ``ife_cfg_start`` (2 cycles of input
+register and colour transform, 3 from the deal buffer write to the issue).
+Its checker asserts the weaker bound of ``CfgSettleCycles`` (4) cycles after
+``ife_cfg_start``, which is what the units rely on.
 
 The copies load on ``cfg_sets_load``. Bit ``s`` is the registered bind of set
 ``s`` (the one the packetizer receives as ``cfg_pkt_frame_valid``), so it is
@@ -442,25 +444,50 @@ RAM wrappers
 and tile larger ones from the platform's macros. ``udc_ram_pkg`` holds the
 single-port and register file tables, with areas that include the placement
 halo, and one search picks the cheapest tiling for either table. The lowest
-table index wins a tie.
+table index wins a tie. The macros are used only in a build with
+``UDC_ASAP7_MACROS`` defined (``make elab`` and synthesis), and simulation
+keeps every array in flops. Every array of the design is above 4,096 bits:
+
+=====================  ==========  =========  =====  ==========================
+Array                  Wrapper     Size       Count  Macros of one array
+=====================  ==========  =========  =====  ==========================
+deal buffer            1r1w        256 x 156  4      6 ``fakeregfile_128x64``
+line store lane        sp          256 x 52   12     2 ``fakeram7_128x64``
+balance FIFO           1r1w        128 x 64   12     1 ``fakeregfile_128x64``
+rate buffer bank       1r1w        256 x 64   8      2 ``fakeregfile_128x64``
+=====================  ==========  =========  =====  ==========================
+
+The count is for the whole block: one deal buffer per column, three lanes,
+three FIFOs and two banks (even and odd rows) per slice core. A line store
+lane holds one component of a 1,024-pixel line in words of four 13-bit
+samples, and a rate buffer holds ``Rphys`` bits in 8-byte rows.
 
 Timing budget
 -------------
 
-=========================================  ==============
+The output timeline is set by the path from the input port through the loop
+exit and the drain slot delay to the port. The entropy coder and the
+multiplexer (3 or 4 and 4 cycles) and the write into the rate buffer run
+beside the slot delay, because the words a slot makes due were requested at
+least one group earlier.
+
+=========================================  ===============================
 Stage                                      Cycles
-=========================================  ==============
+=========================================  ===============================
 input register and colour transform        2
-deal buffer write to group issue           3 plus up to 5 pixels
+deal buffer write to group issue           3, plus up to 5 pixels for a
+                                           subsampled Cb unit
 pred front end to loop entry               ``PredEntryLatency`` (4)
 loop                                       3
-ec and smux                                up to 8
-drain slot delay                           ``RbufSlotDelay``
-rate buffer read and packetizer            up to 8
-output register                            1
-=========================================  ==============
+drain slot delay                           ``RbufSlotDelay`` (16)
+slot to ``rbuf_pkt_count``                 4
+packetizer, output register included       2, plus the wait for the rest
+                                           of the beat
+=========================================  ===============================
 
-The sum must stay within ``Cpipe`` (56), which enters the latency ``D``.
+The fixed stages add up to 34 cycles. With the waits they must stay within
+``Cpipe`` (56), which enters the latency ``D``. The latency tests check the
+sum at the ports.
 
 Hierarchy and observation points
 --------------------------------
@@ -468,7 +495,28 @@ Hierarchy and observation points
 ``udc_top`` instantiates ``u_rst_sync``, ``u_cfg``, ``u_ife``, ``u_pkt``,
 ``u_stat`` and the cores as ``g_core[c].u_core``. Each core instantiates
 ``u_lbuf``, ``u_ich``, ``u_pred`` (with ``u_bp``, ``u_front`` and ``u_loop``),
-``u_rc``, ``u_ec``, ``u_smux`` and ``u_rbuf``. The
+``u_rc``, ``u_ec``, ``u_smux`` and ``u_rbuf``. The units below them are:
+
+==================  ===========================================================
+Unit                Submodules
+==================  ===========================================================
+``udc_cfg``         ``u_regs`` (``udc_cfg_regs``), ``u_derive``
+                    (``udc_cfg_derive``)
+``udc_ife``         ``u_csc`` (``udc_ife_csc``), ``gen_deal[c].u_deal``
+                    (``udc_ife_deal``, with its ``udc_ram_1r1w``)
+``udc_lbuf``        one ``u_lane`` (``udc_lbuf_lane``, with its ``udc_ram_sp``)
+                    per component
+``udc_ich``         ``u_lookup`` (``udc_ich_lookup``), ``u_store``
+                    (``udc_ich_store``)
+``udc_rc``          ``u_set`` (``udc_rc_set``), one ``u_rate_cur`` per set and
+                    ``u_rate_lag`` (``udc_rate_seq``); types in ``udc_rc_pkg``
+``udc_ec``          one ``u_packer`` (``udc_ec_packer``) per substream
+``udc_smux``        one ``u_fifo`` (``udc_smux_fifo``) per substream
+``udc_rbuf``        ``u_sched`` (``udc_rbuf_sched``, with two ``udc_rate_seq``),
+                    ``u_store`` (``udc_rbuf_store``, two RAM banks)
+==================  ===========================================================
+
+The
 testbench observes the reconstruction of every group at
 ``g_core[c].u_core.pred_lbuf_wr_valid``, ``pred_lbuf_wr_tag`` and
 ``pred_lbuf_wr_pix`` (all three pixels, including padding, with

@@ -670,8 +670,9 @@ bpp    Width   Note
 The gaps at 6 bpp come from a short last group, which costs a whole ``Smin``
 but brings less than a whole group's share of ``B``. Widths that are
 multiples of 12 have no short group and pass from 528 on. With one column the
-reserve is spread over the whole slice, and at 6 bpp a slice of height 8
-passes from a width of 72.
+reserve is spread over the whole slice. At 6 bpp the narrowest slice of height
+8 that passes is 72 pixels wide, 76, 80 and 88 fail, and every width from 92
+passes.
 
 Code 10 is not raised because no configuration that passes code 9 can reach
 ``lag < 0``. ``lag`` falls as ``Drb + J`` grows, ``Drb + J`` is largest at

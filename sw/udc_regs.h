@@ -46,7 +46,13 @@
 
 /* CONSTANT REGISTERS */
 #define UDC_ID_VALUE            0x55444345u
-#define UDC_VERSION_VALUE       0x00010000u
+#define UDC_VERSION_VALUE       0x00010000u  /* release 1.0 */
+
+/* VERSION */
+#define UDC_VERSION_MINOR_SHIFT 0u
+#define UDC_VERSION_MINOR_MASK  0x0000FFFFu
+#define UDC_VERSION_MAJOR_SHIFT 16u
+#define UDC_VERSION_MAJOR_MASK  0xFFFF0000u
 
 /* CTRL */
 #define UDC_CTRL_ENABLE_SHIFT   0u
@@ -97,7 +103,7 @@
 /* DERIVATION TIMING
  * Cycles from the access phase of the COMMIT write to the end of its derivation.
  * STATUS, the derived registers and IRQ_STATUS hold the result one cycle later. */
-#define UDC_DERIVE_CYCLES        434u  /* the configuration passes codes 1 to 7 */
+#define UDC_DERIVE_CYCLES        442u  /* the configuration passes codes 1 to 7 */
 #define UDC_DERIVE_RANGE_CYCLES  23u   /* it fails one of codes 1 to 7 */
 
 /* IRQ_STATUS AND IRQ_ENABLE */
