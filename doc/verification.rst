@@ -63,11 +63,24 @@ with its bound checkers, assertions on and a random initial state. An
 assertion failure fails its test.
 
 Tests are the case files in ``dv/tests/cases`` plus random seeds and the
-unit tests. ``random_1`` to ``random_4`` draw 4:4:4 with the tools off, and
-``random_formats_1`` to ``random_formats_4`` also draw 4:2:2, 4:2:0 and ICH
-and BP in 4:4:4. ``dv/tests/known_issues.txt`` lists tests that are known to
-fail, with a reason. Such a test still runs and is reported, but does not fail the
-run.
+unit tests. ``random_1`` to ``random_4`` draw 4:4:4, and ``random_formats_1``
+to ``random_formats_4`` also draw 4:2:2 and 4:2:0 and, in 4:4:4, ICH and BP
+each on or off. In both kinds every other 4:4:4 set of a case has ICH and BP
+on together, so the tools meet the drawn rates, widths, column counts, source
+gaps and sink patterns. A frame with a tool on takes its content from lines
+that repeat with a period of 3 to 32 pixels in seven draws of ten, from a
+five-colour frame (``palette``) in one, and from the rest of the corpus in two.
+In ``repeat_lines`` the period changes on every line and in ``repeat_bands``
+every four lines, with a phase that moves on every line. Both mix full-range,
+reduced-range and noisy lines. About a third of the runs start with a copy of their first frame that a
+reset cuts at a drawn line. The tools, their content and the resets draw from
+a generator of their own, so the rest of a seed's draw does not depend on
+them. A random case prints its coded frames with ICH and BP on and the ICH and
+BP groups the model decoded from the design's bits, and it fails when it codes
+frames with BP on but no BP group.
+
+``dv/tests/known_issues.txt`` lists tests that are known to fail, with a
+reason. Such a test still runs and is reported, but does not fail the run.
 
 Constant latency
 ~~~~~~~~~~~~~~~~

@@ -265,7 +265,10 @@ struct Parser {
       const int count = w.size() > 1 ? to_int(w[1]) : 1;
       const bool formats = w.size() > 2 && w[2] == "formats";
       if (w.size() > 2 && !formats) throw std::runtime_error("unknown random option " + w[2]);
-      for (int i = 0; i < count; ++i) spec.runs.push_back(random_run(spec.seed * 7919u + i, corpus, formats));
+      bool tools_next = true;
+      for (int i = 0; i < count; ++i)
+        spec.runs.push_back(random_run(spec.seed * 7919u + i, corpus, formats, tools_next));
+      spec.require_bp = true;
     } else {
       throw std::runtime_error("unknown case command " + cmd);
     }
@@ -388,10 +391,55 @@ CaseSpec read_case(const std::string& path, const std::vector<std::string>& corp
 }
 
 // RANDOM RUNS
-RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, bool formats) {
+namespace {
+
+// Content for frames with ICH or BP on: lines that repeat with a period of 3
+// to 32 pixels, and few colours. These frames stay out of the general draw.
+const std::vector<std::string> kRepeatImages = {"repeat_lines", "repeat_bands"};
+const std::vector<std::string> kFewColourImages = {"palette"};
+
+bool listed(const std::vector<std::string>& list, const std::string& name) {
+  return std::find(list.begin(), list.end(), name) != list.end();
+}
+
+}  // namespace
+
+RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, bool formats, bool& tools_next) {
   std::mt19937 rng(seed);
   auto pick = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
   auto chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
+
+  // The tools, their content and the resets draw from a second generator, so
+  // the geometry, format, rate, tables and stimulus of a seed do not move.
+  std::seed_seq tool_seed{seed, 0x1c4bu};
+  std::mt19937 tool_rng(tool_seed);
+  auto tool_pick = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(tool_rng); };
+  auto tool_chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(tool_rng) < p; };
+
+  std::vector<std::string> general;
+  std::vector<std::string> repeat_images;
+  std::vector<std::string> few_colour_images;
+  for (const std::string& name : corpus_names) {
+    if (listed(kRepeatImages, name)) repeat_images.push_back(name);
+    else if (listed(kFewColourImages, name)) few_colour_images.push_back(name);
+    else general.push_back(name);
+  }
+  auto tool_image = [&](const std::vector<std::string>& list) {
+    return list[static_cast<size_t>(tool_pick(0, static_cast<int>(list.size()) - 1))];
+  };
+
+  // ICH and BP together in every other 4:4:4 set of the case
+  auto add_tools = [&](udc::Config& c) {
+    if (c.chroma != udc::kChroma444) return;
+    const bool on = tools_next;
+    tools_next = !tools_next;
+    if (!on) return;
+    udc::Config with = c;
+    with.ich_en = true;
+    with.bp_en = true;
+    udc::Derived drv;
+    if (udc::derive(with, drv) == udc::Status::Ok) c = with;
+  };
 
   auto random_config = [&]() {
     for (;;) {
@@ -433,14 +481,35 @@ RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, 
   RunSpec r;
   r.label = "seed " + std::to_string(seed);
   r.configs.push_back(random_config());
+  add_tools(r.configs.back());
   const int frames = pick(1, 2);
   for (int f = 0; f < frames; ++f) {
-    if (f > 0 && chance(0.5)) r.configs.push_back(random_config());
+    if (f > 0 && chance(0.5)) {
+      r.configs.push_back(random_config());
+      add_tools(r.configs.back());
+    }
     FrameSpec fs;
-    fs.image = corpus_names.empty() ? "" : corpus_names[pick(0, static_cast<int>(corpus_names.size()) - 1)];
+    fs.image = general.empty() ? "" : general[pick(0, static_cast<int>(general.size()) - 1)];
     fs.cfg = static_cast<int>(r.configs.size()) - 1;
     fs.commit_before = f == 0 || fs.cfg != r.frames.back().cfg;
+    const udc::Config& c = r.configs[static_cast<size_t>(fs.cfg)];
+    if (c.ich_en || c.bp_en) {
+      const int kind = tool_pick(0, 9);
+      if (kind < 7 && !repeat_images.empty()) fs.image = tool_image(repeat_images);
+      else if (kind < 8 && !few_colour_images.empty()) fs.image = tool_image(few_colour_images);
+    }
     r.frames.push_back(fs);
+  }
+
+  // reset in the middle of a frame that the run repeats after it
+  if (tool_chance(0.3)) {
+    FrameSpec cut = r.frames.front();
+    Action a;
+    a.kind = Action::Reset;
+    a.frame = 0;
+    a.line = tool_pick(0, r.configs[static_cast<size_t>(cut.cfg)].pic_height - 1);
+    r.frames.insert(r.frames.begin(), cut);
+    r.actions.push_back(a);
   }
 
   // stimulus

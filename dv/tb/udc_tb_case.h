@@ -84,6 +84,7 @@ struct CaseSpec {
   std::vector<RunSpec> runs;
   std::vector<Validation> validations;
   unsigned seed = 1;
+  bool require_bp = false;  // frames with BP on must code BP groups over the case
 };
 
 // Case file reader; the random generator needs the corpus names
@@ -92,7 +93,9 @@ CaseSpec read_case(const std::string& path, const std::vector<std::string>& corp
 // Configuration keys shared by case files and procedures
 void apply_config_key(udc::Config& cfg, const std::string& key, const std::string& value);
 
-// Random run of a seed; formats adds 4:2:2, 4:2:0, ICH and BP to the draw
-RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, bool formats = false);
+// Random run of a seed; formats adds 4:2:2, 4:2:0, ICH and BP to the draw.
+// ICH and BP go on together in every other 4:4:4 set of a case, from its
+// first, and tools_next carries the turn from one run to the next.
+RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, bool formats, bool& tools_next);
 
 }  // namespace udc_tb

@@ -245,9 +245,12 @@ int main(int argc, char** argv) {
       for (const udc_tb::RunSpec& run : spec.runs) {
         reports.push_back(udc_tb::execute_run(run, settings, corpus, run_seed++));
         const udc_tb::RunReport& r = reports.back();
-        std::printf("run '%s': %s, %d frames, %ld groups (%s), %ld cycles\n", r.label.c_str(),
-                    r.pass() ? "pass" : "FAIL", r.frames_checked, r.groups_checked, mode_counts(r.modes).c_str(),
-                    r.cycles);
+        std::string tools;
+        if (r.ich_frames > 0 || r.bp_frames > 0)
+          tools = ", ICH on in " + std::to_string(r.ich_frames) + " and BP on in " + std::to_string(r.bp_frames);
+        std::printf("run '%s': %s, %d frames%s, %ld groups (%s), %ld cycles\n", r.label.c_str(),
+                    r.pass() ? "pass" : "FAIL", r.frames_checked, tools.c_str(), r.groups_checked,
+                    mode_counts(r.modes).c_str(), r.cycles);
         for (const std::string& f : r.failures) std::printf("  fail: %s\n", f.c_str());
         for (const std::string& n : r.notes) std::printf("  note: %s\n", n.c_str());
         std::fflush(stdout);
@@ -277,6 +280,8 @@ int main(int argc, char** argv) {
   std::set<int> dvalues;
   std::set<std::vector<int>> dsequences;  // D of each run's frames in order
   std::array<long, 4> modes{};
+  int ich_frames = 0;
+  int bp_frames = 0;
   std::vector<udc_tb::PsnrFigure> psnr;
   for (const udc_tb::RunReport& r : reports) {
     pass = pass && r.pass();
@@ -294,6 +299,8 @@ int main(int argc, char** argv) {
     for (int d : r.latency_d) dvalues.insert(d);
     dsequences.insert(r.latency_d);
     for (size_t m = 0; m < modes.size(); ++m) modes[m] += r.modes[m];
+    ich_frames += r.ich_frames;
+    bp_frames += r.bp_frames;
     psnr.insert(psnr.end(), r.psnr.begin(), r.psnr.end());
   }
   bool check_timeline = false;
@@ -303,6 +310,15 @@ int main(int argc, char** argv) {
     timeline_failure = std::to_string(timelines.size()) + " distinct output timelines and " +
                        std::to_string(dsequences.size()) + " distinct D sequences over " +
                        std::to_string(reports.size()) + " runs, expected one of each";
+    pass = false;
+  }
+
+  // BP coverage of the case, from the model's decode of the block's bits
+  const long bp_groups = modes[static_cast<size_t>(udc::Mode::Bp)];
+  const long ich_groups = modes[static_cast<size_t>(udc::Mode::Ich)];
+  std::string tools_failure;
+  if (spec.require_bp && bp_frames > 0 && bp_groups == 0) {
+    tools_failure = std::to_string(bp_frames) + " coded frames with BP on and no BP group decoded over the case";
     pass = false;
   }
 
@@ -320,11 +336,14 @@ int main(int argc, char** argv) {
   if (!timeline_failure.empty()) {
     line << " first: " << timeline_failure;
   } else if (!pass) {
+    bool named = false;
     for (const udc_tb::RunReport& r : reports)
       if (!r.failures.empty()) {
         line << " first: [" << r.label << "] " << r.failures.front();
+        named = true;
         break;
       }
+    if (!named && !tools_failure.empty()) line << " first: " << tools_failure;
   }
   std::printf("%s\n", line.str().c_str());
   if (!first_diff.empty()) std::printf("MODEL %s first mismatch: %s\n", name.c_str(), first_diff.c_str());
@@ -337,6 +356,11 @@ int main(int argc, char** argv) {
     want_timeline = want_timeline || run.measure_timeline;
   }
   if (want_stall) std::printf("MEASURE %s input stall cycles %ld\n", name.c_str(), stall);
+  if (spec.require_bp)
+    std::printf("MEASURE %s tools: %d coded 4:4:4 frames with ICH on, %d with BP on; %ld ICH groups, %ld BP groups "
+                "decoded from the block's bits%s\n",
+                name.c_str(), ich_frames, bp_frames, ich_groups, bp_groups,
+                tools_failure.empty() ? "" : " (FAIL: no BP group)");
   std::ostringstream ds;
   for (int d : dvalues) ds << " " << d;
   if (latency_groups)

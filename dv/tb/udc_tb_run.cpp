@@ -425,6 +425,10 @@ void Runner::finish() {
       if (q[i].line < 0 || q[i].beat >= per_line) continue;
       e.accept[static_cast<size_t>(q[i].line)][static_cast<size_t>(q[i].beat)] = env_.accepted()[i];
     }
+    if (p.cfg.chroma == udc::kChroma444) {
+      rep_.ich_frames += p.cfg.ich_en ? 1 : 0;
+      rep_.bp_frames += p.cfg.bp_en ? 1 : 0;
+    }
     expected.push_back(e);
   }
   check_start_hold(expected);

@@ -37,6 +37,8 @@ struct RunReport {
   int frames_checked = 0;
   long groups_checked = 0;
   std::array<long, 4> modes{};  // decoded groups per udc::Mode
+  int ich_frames = 0;           // coded frames whose set has ICH on
+  int bp_frames = 0;            // coded frames whose set has BP on
   long cycles = 0;
   long stall_cycles = 0;
   long latency_groups = 0;
