@@ -194,36 +194,53 @@ cycle of the group's loop entry. Its inputs are the group stream, the window,
 the QP (``rc_pred_qp``, 3 cycles after the group) and the reconstruction of
 every group at the loop exit (``pred_lbuf_wr_*``, 7 cycles after the group).
 
-The unit is a wrapper of two halves, each of which can be synthesized and laid
-out on its own:
+The unit is a wrapper of four parts, each of which is synthesized and laid out
+on its own:
 
 ==================  ========================================================
 Module              Contents
 ==================  ========================================================
-``udc_ich_lookup``  per-set registers, group pipeline, comparators, result
-                    slots, select and output register
+``udc_ich_match``   per-set registers, group pipeline, comparators of
+                    entries 0 to 24, their result slots and copy, update
+                    strobes to the store
+``udc_ich_window``  comparators of entries 25 to 31, shared with the window
+                    of slot 2, window comparators of slots 0 and 1, their
+                    result slots and copy
+``udc_ich_select``  QP compare, lowest accepted index, colour select and
+                    output register
 ``udc_ich_store``   history register, pending queue and move-to-front update
 ==================  ========================================================
 
-The store hands its flops (``history_colour_q``, ``history_valid_q``) to the
-lookup. The lookup tells the store when to clear the history
-(``clear_history``) and when to apply the oldest pending reconstruction
-(``apply_update``), both decoded from its own registers.
+Every signal between the parts leaves a flop, except the two strobes to the
+store, which are decoded from the group port and the stage registers:
 
-The split leaves most of the cells in the lookup, whose 46 comparator sets a
-cycle dominate it (``make synth TOP=udc_ich_lookup``, 55,294 cells, against
-14,212 for ``udc_ich_store``). The lookup is still above the size that one
-layout run routes here.
+=========================  ==============  ==========================================
+Signals                    From, to        Contents
+=========================  ==============  ==========================================
+``store_match_*_q``        store, match    colour and valid of entries 0 to 24
+``store_window_*_q``       store, window   colour and valid of entries 25 to 31
+``match_store_clear_d``    match, store    clear the history
+``match_store_apply_d``    match, store    apply the oldest pending reconstruction
+``match_window_*``         match, window   stage 1 and 2 registers, per-set ``wide``
+``match_select_*_q3``      match, select   valid, enable, ``last_pix``, slots and
+                                           copy of entries 0 to 24
+``window_select_*_q3``     window, select  slots and copy of entries 25 to 31
+=========================  ==============  ==========================================
+
+The comparators dominate the unit, so they are divided between the match and
+window parts by entry. The window part decodes the lookup order itself from the
+group port and the match's stage registers, which costs a few gates and keeps
+the signals between the two registered.
 
 =====  ================================================================
 Cycle  Work
 =====  ================================================================
-0      the group is registered
-1-3    one real pixel a cycle against the 32 entries: per entry the
+0      the group arrives, pixel 0 against the 32 entries: per entry the
        smallest QP that accepts it
+1-2    pixels 1 and 2, one real pixel a cycle
 2      the window arrives, all 3 pixels against its 7 entries in parallel
-3      QP compare, lowest accepted index, colour select, ``hit`` gated by
-       ``ich_en`` and 4:4:4
+3      QP compare of the slots, lowest accepted index, colour select,
+       ``hit`` gated by ``ich_en`` and 4:4:4
 4      candidate at loop entry
 7      reconstruction into the pending queue
 =====  ================================================================
@@ -235,30 +252,35 @@ last lookup of the group three later. A slice's first group sees an empty
 history and clears it, and the queue is flushed when the next slice's first
 reconstruction arrives. This relies on the front end's cadence: group
 ``n - 3`` at least 7 cycles and group ``n - 4`` at least 10 cycles before
-group ``n``, which the checker asserts.
+group ``n``. A group with one real pixel applies the update in the cycle it
+arrives, so it needs group ``n - 3`` at least 8 cycles earlier. That holds
+because short groups only end lines, which are at least 16 pixels long, so
+the three groups before a short one are full. The checker asserts all three
+spans.
 
-No input port reaches the comparators. The group is registered on arrival and
-pixel ``p`` is compared ``p + 1`` cycles later, from registers:
+Pixel ``p`` of a group is compared in cycle ``p``, pixel 0 straight from the
+group port and the others from the stage registers:
 
-- The last pixel of a full group is compared in cycle 3, together with the QP.
-  Its entries go straight to the select as accepted or not (every component
-  within ``udc_shift`` at the QP), and no slot is written. The select then reads
-  the colours from the history itself, which moves only at the end of that cycle.
+- Every lookup is done by cycle 2, so the select in cycle 3 reads only slot
+  flops and the QP. The path from the history to the candidate register is
+  broken at the slots, and the match part's longest path runs from the group
+  port through one comparator into a slot.
 - The select finds the lowest accepted index of each slot with a tree of pairs,
   in which the lower half wins when it holds an accepted entry, so the path
   from the QP to the candidate register has log depth.
-- A shorter group finishes its lookups by cycle 2, so its slots and the copy of
-  entries 0 to 24 are complete when the QP arrives. The history can move before
-  its select, because the first group of the next line can follow a short last
-  group within two cycles and look up the updated history, so the copy is kept.
+- The history moves at the end of a group's last lookup, and the first group
+  of the next line can follow a short last group within two cycles, so the
+  select reads the colours from copies taken at the last lookup. Off the first
+  line the copy of entries 25 to 31 holds the window instead.
 - ``wide`` and the enable come from per-set registers instead of ``cfg_sets``,
   because a set settles ``CfgSettleCycles`` before its first group. The
   registers of set ``s`` load when ``cfg_sets_load[s]`` is high, in the cycle
   after udc_cfg writes the set.
 - Luma never exceeds ``InSampleW`` bits, so its top bit is cleared where a
   colour enters the unit and synthesis drops it from the history, the queue,
-  the comparators and the select. The lookup clears it again on the history it
-  receives, so that it needs no constant from the store when synthesized alone.
+  the comparators and the select. The match and window parts clear it again on
+  the history they receive, so that they need no constant from the store when
+  synthesized alone.
 
 Entropy coder
 ~~~~~~~~~~~~~

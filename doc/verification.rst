@@ -346,6 +346,12 @@ History of the table:
   pairs. A draw with ``--file`` finds no datapath line of the lookup past m37,
   so it has no replacement. ``unit/ich`` kills the seven history rows (m35 to
   m38, m64, m66 and m67) on the split.
+* The lookup half was split again, into ``udc_ich_match``, ``udc_ich_window``
+  and ``udc_ich_select``. m37 follows its line into the select, where the
+  slot's least QP is read as ``least[k]``, and m64 follows its line, unchanged,
+  into the window part. The store rows (m35, m36, m38, m66 and m67) moved by a
+  few lines. No line of the history was lost. ``unit/ich`` kills all seven
+  history rows on the new split.
 
 ==========  ================================================  ==================
 Row         Fault                                             Result
@@ -788,6 +794,11 @@ File                    Lines               Branches
 ``udc_stat.sv``         113/113 (100.0%)    30/30 (100.0%)
 Total                   3761/3761 (100.0%)  1070/1070 (100.0%)
 ======================  ==================  ==================
+
+The history rows were measured before the lookup was split into its match,
+window and select parts, and ``make coverage`` has not been run on the split.
+Its comparator functions now sit in ``udc_ich_pkg.sv``, a package, so a later
+run will not count them.
 
 Cover points
 ~~~~~~~~~~~~

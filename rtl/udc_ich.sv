@@ -19,40 +19,116 @@ module udc_ich
     output udc_ich_cand_t                   ich_pred_cand
 );
 
-  udc_pixel_t [HistoryEntries-1:0] history_colour_q;
-  logic       [HistoryEntries-1:0] history_valid_q;
-  logic                            clear_history;
-  logic                            apply_update;
+  // HISTORY
+  udc_pixel_t [HistoryHistEntries-1:0]                                  store_match_colour_q;
+  logic       [HistoryHistEntries-1:0]                                  store_match_valid_q;
+  udc_pixel_t [       AboveWindow-1:0]                                  store_window_colour_q;
+  logic       [       AboveWindow-1:0]                                  store_window_valid_q;
+  logic                                                                 match_store_clear_d;
+  logic                                                                 match_store_apply_d;
 
-  udc_ich_lookup u_lookup (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cfg_sets            (cfg_sets),
-      .cfg_sets_load       (cfg_sets_load),
-      .ife_ich_group_valid (ife_ich_group_valid),
-      .ife_ich_group       (ife_ich_group),
-      .lbuf_ich_above_valid(lbuf_ich_above_valid),
-      .lbuf_ich_above      (lbuf_ich_above),
-      .rc_ich_qp_valid     (rc_ich_qp_valid),
-      .rc_ich_qp           (rc_ich_qp),
-      .history_colour_q    (history_colour_q),
-      .history_valid_q     (history_valid_q),
-      .clear_history       (clear_history),
-      .apply_update        (apply_update),
-      .ich_pred_cand_valid (ich_pred_cand_valid),
-      .ich_pred_cand       (ich_pred_cand)
+  // GROUP PIPELINE
+  logic       [                   1:0][           NumComp-1:0]          match_window_set_wide_q;
+  logic                                                                 match_window_valid_q1;
+  logic       [                   1:0]                                  match_window_last_pix_q1;
+  logic       [           NumComp-1:0]                                  match_window_wide_q1;
+  udc_pixel_t                                                           match_window_second_q1;
+  logic                                                                 match_window_valid_q2;
+  logic                                                                 match_window_first_line_q2;
+  logic       [                   1:0]                                  match_window_last_pix_q2;
+  logic       [           NumComp-1:0]                                  match_window_wide_q2;
+  udc_pixel_t [          GroupPix-1:0]                                  match_window_pix_q2;
+
+  // RESULT SLOTS
+  logic                                                                 match_select_valid_q3;
+  logic                                                                 match_select_enable_q3;
+  logic       [                   1:0]                                  match_select_last_pix_q3;
+  logic       [          GroupPix-1:0][HistoryHistEntries-1:0][QpW-1:0] match_select_least_q3;
+  udc_pixel_t [HistoryHistEntries-1:0]                                  match_select_colour_q3;
+  logic       [          GroupPix-1:0][       AboveWindow-1:0][QpW-1:0] window_select_least_q3;
+  udc_pixel_t [       AboveWindow-1:0]                                  window_select_colour_q3;
+
+  udc_ich_match u_match (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .cfg_sets                  (cfg_sets),
+      .cfg_sets_load             (cfg_sets_load),
+      .ife_ich_group_valid       (ife_ich_group_valid),
+      .ife_ich_group             (ife_ich_group),
+      .store_match_colour_q      (store_match_colour_q),
+      .store_match_valid_q       (store_match_valid_q),
+      .match_store_clear_d       (match_store_clear_d),
+      .match_store_apply_d       (match_store_apply_d),
+      .match_window_set_wide_q   (match_window_set_wide_q),
+      .match_window_valid_q1     (match_window_valid_q1),
+      .match_window_last_pix_q1  (match_window_last_pix_q1),
+      .match_window_wide_q1      (match_window_wide_q1),
+      .match_window_second_q1    (match_window_second_q1),
+      .match_window_valid_q2     (match_window_valid_q2),
+      .match_window_first_line_q2(match_window_first_line_q2),
+      .match_window_last_pix_q2  (match_window_last_pix_q2),
+      .match_window_wide_q2      (match_window_wide_q2),
+      .match_window_pix_q2       (match_window_pix_q2),
+      .match_select_valid_q3     (match_select_valid_q3),
+      .match_select_enable_q3    (match_select_enable_q3),
+      .match_select_last_pix_q3  (match_select_last_pix_q3),
+      .match_select_least_q3     (match_select_least_q3),
+      .match_select_colour_q3    (match_select_colour_q3)
+  );
+
+  udc_ich_window u_window (
+      .clk                       (clk),
+      .ife_ich_group_valid       (ife_ich_group_valid),
+      .ife_ich_group             (ife_ich_group),
+      .lbuf_ich_above            (lbuf_ich_above),
+      .store_window_colour_q     (store_window_colour_q),
+      .store_window_valid_q      (store_window_valid_q),
+      .match_window_set_wide_q   (match_window_set_wide_q),
+      .match_window_valid_q1     (match_window_valid_q1),
+      .match_window_last_pix_q1  (match_window_last_pix_q1),
+      .match_window_wide_q1      (match_window_wide_q1),
+      .match_window_second_q1    (match_window_second_q1),
+      .match_window_valid_q2     (match_window_valid_q2),
+      .match_window_first_line_q2(match_window_first_line_q2),
+      .match_window_last_pix_q2  (match_window_last_pix_q2),
+      .match_window_wide_q2      (match_window_wide_q2),
+      .match_window_pix_q2       (match_window_pix_q2),
+      .window_select_least_q3    (window_select_least_q3),
+      .window_select_colour_q3   (window_select_colour_q3)
+  );
+
+  udc_ich_select u_select (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .rc_ich_qp               (rc_ich_qp),
+      .match_select_valid_q3   (match_select_valid_q3),
+      .match_select_enable_q3  (match_select_enable_q3),
+      .match_select_last_pix_q3(match_select_last_pix_q3),
+      .match_select_least_q3   (match_select_least_q3),
+      .match_select_colour_q3  (match_select_colour_q3),
+      .window_select_least_q3  (window_select_least_q3),
+      .window_select_colour_q3 (window_select_colour_q3),
+      .ich_pred_cand_valid     (ich_pred_cand_valid),
+      .ich_pred_cand           (ich_pred_cand)
   );
 
   udc_ich_store u_store (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .pred_ich_rec_valid(pred_ich_rec_valid),
-      .pred_ich_rec_tag  (pred_ich_rec_tag),
-      .pred_ich_rec_pix  (pred_ich_rec_pix),
-      .clear_history     (clear_history),
-      .apply_update      (apply_update),
-      .history_colour_q  (history_colour_q),
-      .history_valid_q   (history_valid_q)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pred_ich_rec_valid   (pred_ich_rec_valid),
+      .pred_ich_rec_tag     (pred_ich_rec_tag),
+      .pred_ich_rec_pix     (pred_ich_rec_pix),
+      .match_store_clear_d  (match_store_clear_d),
+      .match_store_apply_d  (match_store_apply_d),
+      .store_match_colour_q (store_match_colour_q),
+      .store_match_valid_q  (store_match_valid_q),
+      .store_window_colour_q(store_window_colour_q),
+      .store_window_valid_q (store_window_valid_q)
   );
+
+  // UNUSED INPUTS
+  // The window and QP valids are checked against the pipeline in the bound checker.
+  logic unused_inputs;
+  assign unused_inputs = ^{lbuf_ich_above_valid, rc_ich_qp_valid};
 
 endmodule

@@ -2,15 +2,17 @@
 module udc_ich_store
   import udc_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            pred_ich_rec_valid,
-    input  udc_gtag_t                       pred_ich_rec_tag,
-    input  udc_pixel_t [      GroupPix-1:0] pred_ich_rec_pix,
-    input  logic                            clear_history,
-    input  logic                            apply_update,
-    output udc_pixel_t [HistoryEntries-1:0] history_colour_q,
-    output logic       [HistoryEntries-1:0] history_valid_q
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                pred_ich_rec_valid,
+    input  udc_gtag_t                           pred_ich_rec_tag,
+    input  udc_pixel_t [          GroupPix-1:0] pred_ich_rec_pix,
+    input  logic                                match_store_clear_d,
+    input  logic                                match_store_apply_d,
+    output udc_pixel_t [HistoryHistEntries-1:0] store_match_colour_q,
+    output logic       [HistoryHistEntries-1:0] store_match_valid_q,
+    output udc_pixel_t [       AboveWindow-1:0] store_window_colour_q,
+    output logic       [       AboveWindow-1:0] store_window_valid_q
 );
 
   localparam int unsigned Slots = HistoryEntries;
@@ -70,12 +72,12 @@ module udc_ich_store
 
   assign push      = pred_ich_rec_valid;
   assign flush     = pred_ich_rec_valid && pred_ich_rec_tag.slice_first;
-  assign push_slot = flush ? '0 : pending_count_q - PendingCountW'(apply_update);
+  assign push_slot = flush ? '0 : pending_count_q - PendingCountW'(match_store_apply_d);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_count_q <= '0;
-    end else if (push || apply_update) begin
+    end else if (push || match_store_apply_d) begin
       pending_count_q <= push_slot + PendingCountW'(push);
     end
   end
@@ -87,7 +89,7 @@ module udc_ich_store
       for (int p = 0; p < PendingDepth; p++) begin
         if (push && push_slot == PendingCountW'(p)) begin
           pending_distinct_q[p] <= rec_distinct;
-        end else if (apply_update && p + 1 < PendingDepth) begin
+        end else if (match_store_apply_d && p + 1 < PendingDepth) begin
           pending_distinct_q[p] <= pending_distinct_q[p+1];
         end
       end
@@ -98,7 +100,7 @@ module udc_ich_store
     for (int p = 0; p < PendingDepth; p++) begin
       if (push && push_slot == PendingCountW'(p)) begin
         pending_front_q[p] <= rec_front;
-      end else if (apply_update && p + 1 < PendingDepth) begin
+      end else if (match_store_apply_d && p + 1 < PendingDepth) begin
         pending_front_q[p] <= pending_front_q[p+1];
       end
     end
@@ -111,6 +113,8 @@ module udc_ich_store
   logic       [GroupPix-1:0][    Slots-1:0] match;
   logic       [   Slots-1:0]                matched;
   logic       [   Slots-1:0][DistinctW-1:0] move;
+  udc_pixel_t [   Slots-1:0]                history_colour_q;
+  logic       [   Slots-1:0]                history_valid_q;
   udc_pixel_t [   Slots-1:0]                history_colour_next;
   logic       [   Slots-1:0]                history_valid_next;
 
@@ -174,16 +178,22 @@ module udc_ich_store
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_valid_q <= '0;
-    end else if (clear_history || apply_update) begin
-      history_valid_q <= clear_history ? '0 : history_valid_next;
+    end else if (match_store_clear_d || match_store_apply_d) begin
+      history_valid_q <= match_store_clear_d ? '0 : history_valid_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (apply_update) begin
+    if (match_store_apply_d) begin
       history_colour_q <= history_colour_next;
     end
   end
+
+  // OUTPUTS
+  assign store_match_colour_q  = history_colour_q[HistoryHistEntries-1:0];
+  assign store_match_valid_q   = history_valid_q[HistoryHistEntries-1:0];
+  assign store_window_colour_q = history_colour_q[Slots-1:HistoryHistEntries];
+  assign store_window_valid_q  = history_valid_q[Slots-1:HistoryHistEntries];
 
   // UNUSED INPUTS
   logic unused_inputs;

@@ -17,7 +17,10 @@ rtl/udc_pred_bp.sv
 rtl/udc_pred_front.sv
 rtl/udc_pred_loop.sv
 rtl/udc_pred.sv
-rtl/udc_ich_lookup.sv
+rtl/udc_ich_pkg.sv
+rtl/udc_ich_match.sv
+rtl/udc_ich_window.sv
+rtl/udc_ich_select.sv
 rtl/udc_ich_store.sv
 rtl/udc_ich.sv
 rtl/udc_rc_pkg.sv

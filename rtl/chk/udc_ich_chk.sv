@@ -22,6 +22,8 @@ module udc_ich_chk
     input logic                                            serve_second,
     input logic                                            serve_third,
     input logic                                            lookup_slice_first,
+    input logic          [      GroupPix-1:0]              match_lookup_write,
+    input logic          [      GroupPix-1:0]              window_lookup_write,
     input logic                                            valid_q3,
     input udc_pixel_t    [HistoryEntries-1:0]              cand_colour_d4,
     input udc_pixel_t    [HistoryEntries-1:0]              history_colour_q,
@@ -154,6 +156,16 @@ module udc_ich_chk
   ) < HistoryLag - 1)
   else $error("group three back less than 7 cycles earlier");
 
+  // A group with one real pixel is looked up, and applies the update, in the cycle it
+  // arrives, so group n - 3 must be one cycle further back. Short groups only end lines,
+  // which are 16 pixels or more, so the three groups before one are full.
+  one_pixel_span_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    ife_ich_group_valid && ife_ich_group.tag.last_pix == 2'd0 |-> $countones(
+      issued_q[ThreeGroupSpan-1:0]
+  ) < HistoryLag - 1)
+  else $error("one-pixel group with group three back less than 8 cycles earlier");
+
   four_group_span_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     ife_ich_group_valid |-> $countones(
@@ -254,7 +266,7 @@ module udc_ich_chk
   logic     select_ok;
 
   always_comb begin
-    lookup_expect = serve_first ? expect_q[1] : serve_second ? expect_q[2] : expect_q[3];
+    lookup_expect = serve_first ? expect_d1 : serve_second ? expect_q[1] : expect_q[2];
     lookup_ok = 1'b1;
     for (int k = 0; k < HistoryEntries; k++) begin
       if ((history_valid_q[k] && !lookup_slice_first) != lookup_expect.valid[k] ||
@@ -283,6 +295,12 @@ module udc_ich_chk
       {serve_first, serve_second, serve_third}
   ))
   else $error("two groups looked up in one cycle");
+
+  // The window part decodes the lookup order on its own, so it must write the same slot.
+  same_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    match_lookup_write == window_lookup_write)
+  else $error("window part and history compare write different slots");
 
   lookup_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
@@ -374,7 +392,7 @@ module udc_ich_chk
 
 endmodule
 
-// The lookup's own signals are taken from its instance.
+// The lookup's own signals are taken from the instances of its parts.
 bind udc_ich udc_ich_chk u_ich_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -390,14 +408,16 @@ bind udc_ich udc_ich_chk u_ich_chk (
     .pred_ich_rec_pix    (pred_ich_rec_pix),
     .ich_pred_cand_valid (ich_pred_cand_valid),
     .ich_pred_cand       (ich_pred_cand),
-    .set_enable_q        (u_lookup.set_enable_q),
-    .set_wide_q          (u_lookup.set_wide_q),
-    .serve_first         (u_lookup.serve_first),
-    .serve_second        (u_lookup.serve_second),
-    .serve_third         (u_lookup.serve_third),
-    .lookup_slice_first  (u_lookup.lookup_slice_first),
-    .valid_q3            (u_lookup.valid_q3),
-    .cand_colour_d4      (u_lookup.cand_colour_d4),
-    .history_colour_q    (history_colour_q),
-    .history_valid_q     (history_valid_q)
+    .set_enable_q        (u_match.set_enable_q),
+    .set_wide_q          (u_match.set_wide_q),
+    .serve_first         (u_match.serve_first),
+    .serve_second        (u_match.serve_second),
+    .serve_third         (u_match.serve_third),
+    .lookup_slice_first  (u_match.lookup_slice_first),
+    .match_lookup_write  (u_match.lookup_write),
+    .window_lookup_write (u_window.lookup_write),
+    .valid_q3            (match_select_valid_q3),
+    .cand_colour_d4      (u_select.cand_colour_d4),
+    .history_colour_q    ({store_window_colour_q, store_match_colour_q}),
+    .history_valid_q     ({store_window_valid_q, store_match_valid_q})
 );

@@ -7,7 +7,7 @@ module udc_ich_store_chk
 ) (
     input logic                            clk,
     input logic                            rst_n,
-    input logic                            apply_update,
+    input logic                            match_store_apply_d,
     input udc_pixel_t [HistoryEntries-1:0] history_colour_q,
     input logic       [HistoryEntries-1:0] history_valid_q,
     input logic       [ PendingCountW-1:0] pending_count_q,
@@ -31,16 +31,16 @@ module udc_ich_store_chk
   // PENDING QUEUE
   pending_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    push && !flush && !apply_update |-> pending_count_q < PendingCountW'(PendingDepth))
+    push && !flush && !match_store_apply_d |-> pending_count_q < PendingCountW'(PendingDepth))
   else $error("reconstruction pushed into a full pending queue");
 
   pending_underflow_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    apply_update |-> pending_count_q != '0)
+    match_store_apply_d |-> pending_count_q != '0)
   else $error("history update applied with no reconstruction pending");
 
   flush_apply_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !(flush && apply_update))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !(flush && match_store_apply_d))
   else $error("slice change of the update stream while an update is applied");
 
   // HISTORY SHAPE

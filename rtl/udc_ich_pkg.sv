@@ -1,0 +1,93 @@
+// Comparator functions shared by the index colour history's lookup parts.
+package udc_ich_pkg;
+  import udc_pkg::*;
+
+  localparam int unsigned DiffW = SampleW + 1;
+  localparam int unsigned NeedW = SampleW + 1;
+  localparam logic [QpW-1:0] QpNever = '1;  // above every QP
+
+  // Needed shift n of one sample as a thermometer, bit b set when n > b, where n is the
+  // smallest s with |x - h| <= eb(s). The difference is formed minus one, so that with
+  // x > h it is |x - h| - 1 and otherwise inverts to |x - h|.
+  function automatic logic [NeedW-1:0] need_therm(input udc_sample_t x, input udc_sample_t h);
+    logic [  DiffW-1:0] short_diff;
+    logic               negative;
+    logic [SampleW-1:0] size;
+    logic [SampleW-1:0] high;  // size >= 2^b
+    logic [SampleW-1:0] low;  // size mod 2^(b + 1) != 0
+    logic [  NeedW-1:0] therm;
+    short_diff      = DiffW'(x) + ~DiffW'(h);
+    negative        = short_diff[DiffW-1];
+    size            = short_diff[SampleW-1:0] ^ {SampleW{negative}};
+    high[SampleW-1] = size[SampleW-1];
+    for (int b = SampleW - 2; b >= 0; b--) begin
+      high[b] = high[b+1] || size[b];
+    end
+    low[0] = size[0];
+    for (int b = 1; b < SampleW; b++) begin
+      low[b] = low[b-1] || size[b];
+    end
+    therm[0] = !negative || high[0];
+    for (int b = 1; b < NeedW; b++) begin
+      if (!negative) begin
+        therm[b] = high[b-1];
+      end else begin
+        therm[b] = ((b < SampleW) && high[b]) || (size[b-1] && (b >= 2) && low[b-2]);
+      end
+    end
+    return therm;
+  endfunction
+
+  // QPs at which an entry is not accepted, a run from QP 0. An entry is accepted at a QP
+  // when no component needs more shift than udc_shift gives.
+  function automatic logic [NumQp-1:0] fail_run(input logic [NumComp-1:0][NeedW-1:0] need,
+                                                input logic [NumComp-1:0] wide);
+    logic [NumQp-1:0] fail;
+    for (int q = 0; q < NumQp; q++) begin
+      fail[q] = 1'b0;
+      for (int c = 0; c < NumComp; c++) begin
+        fail[q] = fail[q] || need[c][udc_shift(QpW'(q), c, wide[c])];
+      end
+    end
+    return fail;
+  endfunction
+
+  // Smallest QP that keeps every component within its bound. It is the length of the
+  // failing run, and bit b of it is set where the run ends in the upper half of a block
+  // of 2^(b + 1) QPs.
+  function automatic logic [QpW-1:0] least_qp(input logic [NumQp-1:0] fail);
+    logic [QpW-1:0] least;
+    least = '0;
+    for (int b = 0; b < QpW; b++) begin
+      for (int q = (1 << b) - 1; q < NumQp; q += 1 << (b + 1)) begin
+        if (q + (1 << b) < NumQp) begin
+          least[b] = least[b] || (fail[q] && !fail[q+(1<<b)]);
+        end else begin
+          least[b] = least[b] || fail[q];
+        end
+      end
+    end
+    return fail[NumQp-1] ? QpNever : least;
+  endfunction
+
+  // Smallest QP that accepts colour h for pixel x, or QpNever for an absent entry
+  function automatic logic [QpW-1:0] entry_least(input udc_pixel_t x, input udc_pixel_t h,
+                                                 input logic [NumComp-1:0] wide,
+                                                 input logic present);
+    logic [NumComp-1:0][NeedW-1:0] need;
+    for (int c = 0; c < NumComp; c++) begin
+      need[c] = need_therm(x[c], h[c]);
+    end
+    return present ? least_qp(fail_run(need, wide)) : QpNever;
+  endfunction
+
+  // Luma never passes InSampleW bits, so its top bit is dropped wherever a colour enters
+  // and the history, comparators and select carry it as a constant.
+  function automatic udc_pixel_t luma_trim(input udc_pixel_t pixel);
+    udc_pixel_t trimmed;
+    trimmed = pixel;
+    trimmed[0][SampleW-1:InSampleW] = '0;
+    return trimmed;
+  endfunction
+
+endpackage

@@ -1,0 +1,189 @@
+// Line-above compare of the index colour history, with entries 25 to 31 and their slots.
+module udc_ich_window
+  import udc_pkg::*;
+  import udc_ich_pkg::*;
+(
+    input  logic                                                    clk,
+    input  logic                                                    ife_ich_group_valid,
+    input  udc_sgroup_t                                             ife_ich_group,
+    input  udc_pixel_t  [AboveWindow-1:0]                           lbuf_ich_above,
+    input  udc_pixel_t  [AboveWindow-1:0]                           store_window_colour_q,
+    input  logic        [AboveWindow-1:0]                           store_window_valid_q,
+    input  logic        [            1:0][    NumComp-1:0]          match_window_set_wide_q,
+    input  logic                                                    match_window_valid_q1,
+    input  logic        [            1:0]                           match_window_last_pix_q1,
+    input  logic        [    NumComp-1:0]                           match_window_wide_q1,
+    input  udc_pixel_t                                              match_window_second_q1,
+    input  logic                                                    match_window_valid_q2,
+    input  logic                                                    match_window_first_line_q2,
+    input  logic        [            1:0]                           match_window_last_pix_q2,
+    input  logic        [    NumComp-1:0]                           match_window_wide_q2,
+    input  udc_pixel_t  [   GroupPix-1:0]                           match_window_pix_q2,
+    output logic        [   GroupPix-1:0][AboveWindow-1:0][QpW-1:0] window_select_least_q3,
+    output udc_pixel_t  [AboveWindow-1:0]                           window_select_colour_q3
+);
+
+  // COLOUR INPUTS
+  udc_pixel_t [AboveWindow-1:0] above;
+  udc_pixel_t [AboveWindow-1:0] history;
+  udc_pixel_t                   group_first;
+  logic       [AboveWindow-1:0] above_luma_top;
+  logic       [AboveWindow-1:0] history_luma_top;
+  logic                         group_luma_top;
+
+  always_comb begin
+    for (int d = 0; d < AboveWindow; d++) begin
+      above[d]            = luma_trim(lbuf_ich_above[d]);
+      above_luma_top[d]   = |lbuf_ich_above[d][0][SampleW-1:InSampleW];
+      history[d]          = luma_trim(store_window_colour_q[d]);
+      history_luma_top[d] = |store_window_colour_q[d][0][SampleW-1:InSampleW];
+    end
+  end
+
+  assign group_first    = luma_trim(ife_ich_group.pix[0]);
+  assign group_luma_top = |ife_ich_group.pix[0][0][SampleW-1:InSampleW];
+
+  // STAGE REGISTERS OF THE HISTORY COMPARE
+  logic                      valid_q1;
+  logic       [         1:0] last_pix_q1;
+  logic       [ NumComp-1:0] wide_q1;
+  logic                      valid_q2;
+  logic                      first_line_q2;
+  logic       [         1:0] last_pix_q2;
+  logic       [ NumComp-1:0] wide_q2;
+  udc_pixel_t [GroupPix-1:0] pix_q2;
+
+  assign valid_q1      = match_window_valid_q1;
+  assign last_pix_q1   = match_window_last_pix_q1;
+  assign wide_q1       = match_window_wide_q1;
+  assign valid_q2      = match_window_valid_q2;
+  assign first_line_q2 = match_window_first_line_q2;
+  assign last_pix_q2   = match_window_last_pix_q2;
+  assign wide_q2       = match_window_wide_q2;
+  assign pix_q2        = match_window_pix_q2;
+
+  // HISTORY LOOKUP
+  // The same lookup order as the history compare, decoded here from its stage registers.
+  logic                      serve_first;
+  logic                      serve_second;
+  logic                      serve_third;
+  logic                      lookup_valid;
+  logic                      lookup_last;
+  udc_pixel_t                lookup_pix;
+  logic       [ NumComp-1:0] lookup_wide;
+  logic       [GroupPix-1:0] lookup_write;
+
+  assign serve_first  = ife_ich_group_valid;
+  assign serve_second = valid_q1 && (last_pix_q1 != 2'd0);
+  assign serve_third  = valid_q2 && (last_pix_q2 == 2'd2);
+  assign lookup_valid = serve_first || serve_second || serve_third;
+
+  always_comb begin
+    if (serve_third) begin
+      lookup_pix  = pix_q2[GroupPix-1];
+      lookup_wide = wide_q2;
+      lookup_last = 1'b1;
+    end else if (serve_second) begin
+      lookup_pix  = match_window_second_q1;
+      lookup_wide = wide_q1;
+      lookup_last = (last_pix_q1 == 2'd1);
+    end else begin
+      lookup_pix  = group_first;
+      lookup_wide = match_window_set_wide_q[ife_ich_group.tag.set_id];
+      lookup_last = (ife_ich_group.tag.last_pix == 2'd0);
+    end
+  end
+
+  always_comb begin
+    lookup_write = '0;
+    if (serve_third) begin
+      lookup_write[2] = 1'b1;
+    end else if (serve_second) begin
+      if (last_pix_q1 == 2'd1) begin
+        lookup_write[2] = 1'b1;
+      end else begin
+        lookup_write[1] = 1'b1;
+      end
+    end else if (serve_first) begin
+      case (ife_ich_group.tag.last_pix)
+        2'd0:    lookup_write[2] = 1'b1;
+        2'd1:    lookup_write[1] = 1'b1;
+        default: lookup_write[0] = 1'b1;
+      endcase
+    end
+  end
+
+  // SHARED COMPARATORS
+  // Off the first line entries 25 to 31 are never indexed, so their comparators take the
+  // window for slot 2 of the group at stage 2, whichever group looks up.
+  logic                                  above_compare;
+  udc_pixel_t                            shared_pix;
+  logic       [    NumComp-1:0]          shared_wide;
+  logic       [AboveWindow-1:0][QpW-1:0] shared_least;
+
+  assign above_compare = valid_q2 && !first_line_q2;
+  assign shared_pix    = above_compare ? pix_q2[GroupPix-1] : lookup_pix;
+  assign shared_wide   = above_compare ? wide_q2 : lookup_wide;
+
+  for (genvar d = 0; d < AboveWindow; d++) begin : g_shared
+    assign shared_least[d] = entry_least(
+        shared_pix,
+        above_compare ? above[d] : history[d],
+        shared_wide,
+        above_compare || store_window_valid_q[d]
+    );
+  end
+
+  // The window wins a tie, because the group that looks up then never uses these entries.
+  udc_pixel_t [AboveWindow-1:0] top_colour_q;
+
+  always_ff @(posedge clk) begin
+    if (above_compare) begin
+      top_colour_q <= above;
+    end else if (lookup_valid && lookup_last) begin
+      top_colour_q <= history;
+    end
+  end
+
+  // STAGE 2: LINE ABOVE
+  // Slots 0 and 1 compare the window here. Slot 2 is compared by the shared comparators.
+  udc_pixel_t [GroupPix-2:0]                           above_pix_d3;
+  logic       [GroupPix-2:0]                           above_write;
+  logic       [GroupPix-2:0][AboveWindow-1:0][QpW-1:0] above_least_d3;
+
+  assign above_pix_d3[0] = pix_q2[0];
+  assign above_pix_d3[1] = (last_pix_q2 == 2'd2) ? pix_q2[1] : pix_q2[0];
+  assign above_write[0]  = above_compare && (last_pix_q2 == 2'd2);
+  assign above_write[1]  = above_compare && (last_pix_q2 != 2'd0);
+
+  for (genvar s = 0; s < GroupPix - 1; s++) begin : g_slot
+    for (genvar d = 0; d < AboveWindow; d++) begin : g_above
+      assign above_least_d3[s][d] = entry_least(above_pix_d3[s], above[d], wide_q2, 1'b1);
+    end
+  end
+
+  // RESULT SLOTS
+  logic [GroupPix-1:0][AboveWindow-1:0][QpW-1:0] slot_least_q;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < GroupPix - 1; s++) begin
+      if (above_write[s]) begin
+        slot_least_q[s] <= above_least_d3[s];
+      end else if (lookup_write[s]) begin
+        slot_least_q[s] <= shared_least;
+      end
+    end
+    if (lookup_write[GroupPix-1] || above_compare) begin
+      slot_least_q[GroupPix-1] <= shared_least;
+    end
+  end
+
+  // OUTPUTS
+  assign window_select_least_q3  = slot_least_q;
+  assign window_select_colour_q3 = top_colour_q;
+
+  // UNUSED INPUTS
+  logic unused_inputs;
+  assign unused_inputs = ^{ife_ich_group, above_luma_top, history_luma_top, group_luma_top};
+
+endmodule
