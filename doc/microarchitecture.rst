@@ -194,8 +194,8 @@ cycle of the group's loop entry. Its inputs are the group stream, the window,
 the QP (``rc_pred_qp``, 3 cycles after the group) and the reconstruction of
 every group at the loop exit (``pred_lbuf_wr_*``, 7 cycles after the group).
 
-The unit is a wrapper of four parts, each of which is synthesized and laid out
-on its own:
+The unit is a wrapper of four parts, each of which can be synthesized and
+laid out on its own:
 
 ==================  ========================================================
 Module              Contents
@@ -230,7 +230,9 @@ Signals                    From, to        Contents
 The comparators dominate the unit, so they are divided between the match and
 window parts by entry. The window part decodes the lookup order itself from the
 group port and the match's stage registers, which costs a few gates and keeps
-the signals between the two registered.
+the signals between the two registered. ``make synth`` gives 25,841 cells for
+the match part, 20,836 for the window part and 6,694 for the select, so each
+part is small enough to be laid out at full size. None has been laid out yet.
 
 =====  ================================================================
 Cycle  Work
