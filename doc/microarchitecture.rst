@@ -364,6 +364,14 @@ neither sequencer is ever more than the current step behind
 (``head_keeps_up_a``, ``spare_keeps_up_a``, ``lead_covers_due_a``) and that the
 spare only moves on within one set (``spare_same_set_a``).
 
+The record lookups are kept off the longest paths. The schedule holds the set,
+the finished flag and the last slot of the oldest slice's record and of the
+spare's record in flops, and loads them each cycle with the records they will
+name next, this cycle's record writes included. The store holds the ends of
+the current and the next slice as distances from the fetch position and lowers
+both by the bytes of every fetch, so the segment sizes of a fetch start from
+flops. Neither adds a cycle to the schedule or to the offer.
+
 At a set change the previous frame's bytes can still be stored while a slice
 of the new set is written, and their backlog alone may exceed the new set's lag
 budget. The input is then held, without ``UNDERFLOW``, when the stored bits and

@@ -346,6 +346,8 @@ History of the table:
   pairs. A draw with ``--file`` finds no datapath line of the lookup past m37,
   so it has no replacement. ``unit/ich`` kills the seven history rows (m35 to
   m38, m64, m66 and m67) on the split.
+* Rows m05, m09 and m34 follow their lines, which moved when the rate
+  buffer's schedule and store took their record fields into flops.
 
 ==========  ================================================  ==================
 Row         Fault                                             Result

@@ -222,9 +222,7 @@ module udc_rbuf_sched
   endfunction
 
   logic [    RecPtrW-1:0] due_q;
-  logic [   RecDepth-1:0] head_sel_q;  // one-hot record index of the oldest slice
   logic [    RecPtrW-1:0] spare_rec_q;  // record the spare follows
-  logic [   RecDepth-1:0] next_sel;  // one-hot copy of spare_rec_q
   logic [ SlotCountW-1:0] head_last_slot;
   logic [ SlotCountW-1:0] next_last_slot;
   logic                   next_finished;
@@ -240,29 +238,114 @@ module udc_rbuf_sched
   logic [SliceGroupW-1:0] target;
   logic [SliceGroupW-1:0] next_target;
   logic [SliceGroupW-1:0] target_q;
+  logic                   head_pop;
+  logic                   spare_done;
+  logic                   due_en;
 
-  // The records are picked with a one-hot copy of the index, which keeps the
-  // index bits from driving every record mux through a deep buffer tree.
-  logic [   RecDepth-1:0] spare_sel_q;
+  // RECORD COPIES
+  // The records of the oldest slice and of the spare's slice are kept in
+  // flops, so the due targets do not start behind a 32-way record mux. Each
+  // cycle the copies take the records they will name next, with this cycle's
+  // record writes applied. The record after the spare's is picked with a
+  // one-hot copy of its index.
+  typedef struct packed {
+    logic                  set_id;
+    logic                  finished;
+    logic [SlotCountW-1:0] last_slot;  // valid once finished
+  } rec_view_t;
 
-  assign next_sel = spare_sel_q;
+  rec_view_t                 head_view_q;
+  rec_view_t                 spare_view_q;
+  rec_view_t                 head_view_d;
+  rec_view_t                 spare_view_d;
+  rec_view_t                 after_view;
+  rec_view_t                 head_view_now;
+  rec_view_t                 spare_view_now;
+  rec_view_t                 after_view_now;
+  logic      [ RecDepth-1:0] spare_sel_q;  // one-hot copy of spare_rec_q
+  logic      [ RecDepth-1:0] after_sel;
+  logic      [RecIndexW-1:0] head_index;
+  logic      [RecIndexW-1:0] spare_index;
+  logic      [RecIndexW-1:0] after_index;
+  logic                      set_write;
+  logic                      finished_write;
+  logic                      last_write;
+  logic                      spare_move;
+  logic                      view_en;
+
+  assign after_sel = {spare_sel_q[RecDepth-2:0], spare_sel_q[RecDepth-1]};
+  assign head_index = due_q[RecIndexW-1:0];
+  assign spare_index = spare_rec_q[RecIndexW-1:0];
+  assign after_index = spare_index + RecIndexW'(1);
+  assign set_write = group_event && slot.slice_first;
+  assign finished_write = group_event;
+  assign last_write = group_event && slot.slice_last;
 
   always_comb begin
-    head_set       = 1'b0;
-    next_set       = 1'b0;
-    head_finished  = 1'b0;
-    next_finished  = 1'b0;
-    head_last_slot = '0;
-    next_last_slot = '0;
+    after_view = '0;
     for (int rec = 0; rec < RecDepth; rec++) begin
-      head_set       = head_set | (head_sel_q[rec] & rec_set_q[rec]);
-      next_set       = next_set | (next_sel[rec] & rec_set_q[rec]);
-      head_finished  = head_finished | (head_sel_q[rec] & rec_finished_q[rec]);
-      next_finished  = next_finished | (next_sel[rec] & rec_finished_q[rec]);
-      head_last_slot = head_last_slot | (rec_last_slot_q[rec] & {SlotCountW{head_sel_q[rec]}});
-      next_last_slot = next_last_slot | (rec_last_slot_q[rec] & {SlotCountW{next_sel[rec]}});
+      after_view.set_id = after_view.set_id | (after_sel[rec] & rec_set_q[rec]);
+      after_view.finished = after_view.finished | (after_sel[rec] & rec_finished_q[rec]);
+      after_view.last_slot = after_view.last_slot |
+          (rec_last_slot_q[rec] & {SlotCountW{after_sel[rec]}});
     end
   end
+
+  // record writes of this cycle
+  always_comb begin
+    head_view_now  = head_view_q;
+    spare_view_now = spare_view_q;
+    after_view_now = after_view;
+    if (set_write && (tail_index == head_index)) begin
+      head_view_now.set_id = slot.set_id;
+    end
+    if (set_write && (tail_index == spare_index)) begin
+      spare_view_now.set_id = slot.set_id;
+    end
+    if (set_write && (tail_index == after_index)) begin
+      after_view_now.set_id = slot.set_id;
+    end
+    if (finished_write && (open_index == head_index)) begin
+      head_view_now.finished = slot.slice_last;
+    end
+    if (finished_write && (open_index == spare_index)) begin
+      spare_view_now.finished = slot.slice_last;
+    end
+    if (finished_write && (open_index == after_index)) begin
+      after_view_now.finished = slot.slice_last;
+    end
+    if (last_write && (open_index == head_index)) begin
+      head_view_now.last_slot = slot_count_next;
+    end
+    if (last_write && (open_index == spare_index)) begin
+      spare_view_now.last_slot = slot_count_next;
+    end
+    if (last_write && (open_index == after_index)) begin
+      after_view_now.last_slot = slot_count_next;
+    end
+  end
+
+  assign spare_move = due_en && (head_pop || spare_done);
+  assign head_view_d = (due_en && head_pop) ? spare_view_now : head_view_now;
+  assign spare_view_d = spare_move ? after_view_now : spare_view_now;
+  assign view_en = group_event || spare_move;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_view_q  <= '0;
+      spare_view_q <= '0;
+    end else if (view_en) begin
+      head_view_q  <= head_view_d;
+      spare_view_q <= spare_view_d;
+    end
+  end
+
+  assign head_set = head_view_q.set_id;
+  assign head_finished = head_view_q.finished;
+  assign head_last_slot = head_view_q.last_slot;
+  assign next_set = spare_view_q.set_id;
+  assign next_finished = spare_view_q.finished;
+  assign next_last_slot = spare_view_q.last_slot;
 
   assign head_exists = due_q != tail_q;
   assign next_exists = head_exists && (spare_rec_q != tail_q);
@@ -323,9 +406,7 @@ module udc_rbuf_sched
   logic                                   step_ok;
   logic                                   step_line;
   logic                                   step_one;
-  logic                                   head_pop;
   logic                                   lead_ok;
-  logic                                   due_en;
 
   // SPARE DUE TERMS
   logic [SliceGroupW-1:0]                 spare_terms_q;  // due terms of the next slice so far
@@ -339,7 +420,6 @@ module udc_rbuf_sched
   logic                                   spare_line_last;
   logic                                   spare_step;
   logic                                   spare_wrap;
-  logic                                   spare_done;
   logic                                   after_exists;
   logic [        FillW:0]                 done_bytes_q;  // slices the spare finished
 
@@ -422,7 +502,6 @@ module udc_rbuf_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       due_q          <= '0;
-      head_sel_q     <= RecDepth'(1);
       spare_rec_q    <= RecPtrW'(1);
       spare_sel_q    <= RecDepth'(2);
       done_bytes_q   <= '0;
@@ -440,9 +519,8 @@ module udc_rbuf_sched
       due_inc_q <= due_inc_next;
       if (head_pop) begin
         due_q <= spare_rec_q;
-        head_sel_q <= spare_sel_q;
         spare_rec_q <= spare_rec_q + RecPtrW'(1);
-        spare_sel_q <= {spare_sel_q[RecDepth-2:0], spare_sel_q[RecDepth-1]};
+        spare_sel_q <= after_sel;
         done_bytes_q <= '0;
         seq_sel_q <= !seq_sel_q;
         active_ready_q <= spare_ready_q || spare_restart;
@@ -466,7 +544,7 @@ module udc_rbuf_sched
         target_q       <= target;
         if (spare_done) begin
           spare_rec_q   <= spare_rec_q + RecPtrW'(1);
-          spare_sel_q   <= {spare_sel_q[RecDepth-2:0], spare_sel_q[RecDepth-1]};
+          spare_sel_q   <= after_sel;
           done_bytes_q  <= done_bytes_q + (FillW + 1)'(set_q[next_set].slice_bytes);
           spare_ready_q <= after_exists;
         end else begin

@@ -183,8 +183,6 @@ module udc_rbuf_store
   logic [    RecDepth-1:0]      next_sel;
   logic                         cur_done;
   logic                         next_done;
-  logic [    BytePtrW-1:0]      cur_end;
-  logic [    BytePtrW-1:0]      next_end;
   logic [       FillW-1:0]      cur_fill;
   logic [    BytePtrW-1:0]      fetch_pos_q;
   logic                         fetch_fill_q;
@@ -192,6 +190,7 @@ module udc_rbuf_store
   logic [    BytePtrW-1:0]      stored_q;  // written bytes not yet fetched
   logic [    BytePtrW-1:0]      cur_end_left;
   logic [    BytePtrW-1:0]      next_end_left;
+  logic [    BytePtrW-1:0]      fetch_step;
   logic [   RecIndexW-1:0]      cur_index;
   logic                         cur_exists;
   logic                         next_exists;
@@ -225,20 +224,18 @@ module udc_rbuf_store
   logic [   PairBytes-1:0][7:0] pair;
   logic [    RowBytes-1:0][7:0] fetch_vec;
 
-  assign cur_index = fetch_rec_q[RecIndexW-1:0];
-  assign cur_exists = fetch_rec_q != rec_tail;
+  assign cur_index   = fetch_rec_q[RecIndexW-1:0];
+  assign cur_exists  = fetch_rec_q != rec_tail;
   assign next_exists = (fetch_rec_q + RecPtrW'(1)) != rec_tail;
-
-  // The distances from the fetch position are formed from flops only, so
-  // the segment sizes start early in the cycle.
-  assign cur_end_left = cur_end - fetch_pos_q;
-  assign next_end_left = next_end - fetch_pos_q;
 
   // RECORD REGISTERS
   // The fields of the current and the next record are kept in flops, so the
   // segment sizes do not start behind the record muxes. Each cycle they take
   // the records the fetch will name next, after this cycle's record write.
   // The record after those two is picked with a one-hot copy of the index.
+  // A slice end is kept as its distance from the fetch position, which the
+  // flops update by the bytes of each fetch, so the segment sizes start
+  // from flops without a subtract.
   logic [ RecDepth-1:0] third_sel;
   logic                 third_done;
   logic [ BytePtrW-1:0] third_end;
@@ -246,11 +243,19 @@ module udc_rbuf_store
   logic                 rec_write_en;
   logic [RecIndexW-1:0] rec_write_index;
   logic                 cur_done_q;
-  logic [ BytePtrW-1:0] cur_end_q;
+  logic [ BytePtrW-1:0] cur_left_q;  // slice end less the fetch position
   logic [    FillW-1:0] cur_fill_q;
   logic                 next_done_q;
-  logic [ BytePtrW-1:0] next_end_q;
+  logic [ BytePtrW-1:0] next_left_q;
   logic [    FillW-1:0] next_fill_q;
+  logic [ BytePtrW-1:0] write_left;
+  logic [ BytePtrW-1:0] third_left;
+  logic                 cur_done_d;
+  logic [ BytePtrW-1:0] cur_base;  // slice end less the present position
+  logic [    FillW-1:0] cur_fill_d;
+  logic                 next_done_d;
+  logic [ BytePtrW-1:0] next_base;
+  logic [    FillW-1:0] next_fill_d;
   logic                 advance;
   logic                 records_en;
 
@@ -259,7 +264,10 @@ module udc_rbuf_store
   assign rec_write_en = write_any && smux_rbuf_slice_last;
   assign rec_write_index = write_rec_q[RecIndexW-1:0];
   assign advance = fetch_go && slice_done;
-  assign records_en = advance || rec_write_en;
+  assign records_en = fetch_go || rec_write_en;
+  assign fetch_step = fetch_go ? BytePtrW'(span) : '0;
+  assign write_left = write_end - fetch_pos_q;
+  assign third_left = third_end - fetch_pos_q;
 
   always_comb begin
     third_done = 1'b0;
@@ -272,54 +280,69 @@ module udc_rbuf_store
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_done_q  <= 1'b0;
-      cur_end_q   <= '0;
-      cur_fill_q  <= '0;
-      next_done_q <= 1'b0;
-      next_end_q  <= '0;
-      next_fill_q <= '0;
-    end else if (records_en) begin
-      if (advance) begin
-        if (rec_write_en && (rec_write_index == cur_index + RecIndexW'(1))) begin
-          cur_done_q <= 1'b1;
-          cur_end_q  <= write_end;
-          cur_fill_q <= slice_fill;
-        end else begin
-          cur_done_q <= next_done_q;
-          cur_end_q  <= next_end_q;
-          cur_fill_q <= next_fill_q;
-        end
-        if (rec_write_en && (rec_write_index == cur_index + RecIndexW'(2))) begin
-          next_done_q <= 1'b1;
-          next_end_q  <= write_end;
-          next_fill_q <= slice_fill;
-        end else begin
-          next_done_q <= third_done;
-          next_end_q  <= third_end;
-          next_fill_q <= third_fill;
-        end
+  always_comb begin
+    cur_done_d  = cur_done_q;
+    cur_base    = cur_left_q;
+    cur_fill_d  = cur_fill_q;
+    next_done_d = next_done_q;
+    next_base   = next_left_q;
+    next_fill_d = next_fill_q;
+    if (advance) begin
+      if (rec_write_en && (rec_write_index == cur_index + RecIndexW'(1))) begin
+        cur_done_d = 1'b1;
+        cur_base   = write_left;
+        cur_fill_d = slice_fill;
       end else begin
-        if (rec_write_en && (rec_write_index == cur_index)) begin
-          cur_done_q <= 1'b1;
-          cur_end_q  <= write_end;
-          cur_fill_q <= slice_fill;
-        end
-        if (rec_write_en && (rec_write_index == cur_index + RecIndexW'(1))) begin
-          next_done_q <= 1'b1;
-          next_end_q  <= write_end;
-          next_fill_q <= slice_fill;
-        end
+        cur_done_d = next_done_q;
+        cur_base   = next_left_q;
+        cur_fill_d = next_fill_q;
+      end
+      if (rec_write_en && (rec_write_index == cur_index + RecIndexW'(2))) begin
+        next_done_d = 1'b1;
+        next_base   = write_left;
+        next_fill_d = slice_fill;
+      end else begin
+        next_done_d = third_done;
+        next_base   = third_left;
+        next_fill_d = third_fill;
+      end
+    end else begin
+      if (rec_write_en && (rec_write_index == cur_index)) begin
+        cur_done_d = 1'b1;
+        cur_base   = write_left;
+        cur_fill_d = slice_fill;
+      end
+      if (rec_write_en && (rec_write_index == cur_index + RecIndexW'(1))) begin
+        next_done_d = 1'b1;
+        next_base   = write_left;
+        next_fill_d = slice_fill;
       end
     end
   end
 
-  assign cur_done  = cur_done_q;
-  assign next_done = next_done_q;
-  assign cur_end   = cur_end_q;
-  assign next_end  = next_end_q;
-  assign cur_fill  = cur_fill_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_done_q  <= 1'b0;
+      cur_left_q  <= '0;
+      cur_fill_q  <= '0;
+      next_done_q <= 1'b0;
+      next_left_q <= '0;
+      next_fill_q <= '0;
+    end else if (records_en) begin
+      cur_done_q  <= cur_done_d;
+      cur_left_q  <= cur_base - fetch_step;
+      cur_fill_q  <= cur_fill_d;
+      next_done_q <= next_done_d;
+      next_left_q <= next_base - fetch_step;
+      next_fill_q <= next_fill_d;
+    end
+  end
+
+  assign cur_done      = cur_done_q;
+  assign next_done     = next_done_q;
+  assign cur_end_left  = cur_left_q;
+  assign next_end_left = next_left_q;
+  assign cur_fill      = cur_fill_q;
 
   always_comb begin
     if (fetch_fill_q) begin
@@ -377,7 +400,7 @@ module udc_rbuf_store
       fetch_fill_q <= 1'b0;
       fill_left_q  <= '0;
     end else if (fetch_go) begin
-      fetch_pos_q <= fetch_pos_q + BytePtrW'(span);
+      fetch_pos_q <= fetch_pos_q + fetch_step;
       if (slice_done) begin
         fetch_rec_q  <= fetch_rec_q + RecPtrW'(1);
         fetch_sel_q  <= next_sel;
@@ -395,7 +418,7 @@ module udc_rbuf_store
   logic                stored_en;
 
   assign stored_add = write_any ? BytePtrW'({smux_rbuf_count, 1'b0}) : '0;
-  assign stored_sub = fetch_go ? BytePtrW'(span) : '0;
+  assign stored_sub = fetch_step;
   assign stored_en  = write_any || fetch_go;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -9,7 +9,8 @@ module udc_rbuf_chk
     localparam int BytePtrW     = $clog2(RbufBits / 8) + 1,
     localparam int DueW         = SliceBitsW,
     localparam int PendW        = SliceBitsW + 1,
-    localparam int SpaceW       = SliceBitsW + 4
+    localparam int SpaceW       = SliceBitsW + 4,
+    localparam int SlotCountW   = 16
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -61,6 +62,18 @@ module udc_rbuf_chk
     input logic                             after_exists,
     input logic                             after_set,
     input logic                             spare_set,
+    // record copies of the schedule
+    input logic                             head_set,
+    input logic                             head_rec_set,
+    input logic                             head_finished,
+    input logic                             head_rec_finished,
+    input logic          [  SlotCountW-1:0] head_last_slot,
+    input logic          [  SlotCountW-1:0] head_rec_last_slot,
+    input logic                             spare_rec_set,
+    input logic                             spare_finished,
+    input logic                             spare_rec_finished,
+    input logic          [  SlotCountW-1:0] spare_last_slot,
+    input logic          [  SlotCountW-1:0] spare_rec_last_slot,
     // fill
     input logic          [  SliceBitsW-5:0] slice_words_total,
     input logic          [  SliceBitsW-4:0] slice_bytes,
@@ -69,7 +82,15 @@ module udc_rbuf_chk
     input logic                             fetch_set,
     input logic          [             3:0] seg_words,
     input logic          [             3:0] seg_fill,
-    input logic          [             3:0] seg_next
+    input logic          [             3:0] seg_next,
+    // slice ends of the fetch
+    input logic          [    BytePtrW-1:0] fetch_pos,
+    input logic                             cur_done,
+    input logic          [    BytePtrW-1:0] cur_left,
+    input logic          [    BytePtrW-1:0] cur_rec_end,
+    input logic                             next_done,
+    input logic          [    BytePtrW-1:0] next_left,
+    input logic          [    BytePtrW-1:0] next_rec_end
 );
 
   localparam int IdleSlotCycles = 3;
@@ -224,6 +245,32 @@ module udc_rbuf_chk
 
   spare_done_c :
   cover property (@(posedge clk) disable iff (!checking) spare_done && after_exists);
+
+  // RECORD COPIES
+  // The flop copies of the oldest and the spare's record always match the
+  // records they name. The last slot is written with the finished flag.
+  head_copy_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      (head_set == head_rec_set) && (head_finished == head_rec_finished) &&
+      (!head_finished || (head_last_slot == head_rec_last_slot)))
+  else $error("copy of the oldest slice's record differs from the record");
+
+  spare_copy_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      (spare_set == spare_rec_set) && (spare_finished == spare_rec_finished) &&
+      (!spare_finished || (spare_last_slot == spare_rec_last_slot)))
+  else $error("copy of the spare's record differs from the record");
+
+  // The fetch keeps a written slice end as its distance from the fetch position.
+  cur_left_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      cur_done |-> cur_left == cur_rec_end - fetch_pos)
+  else $error("current slice end differs from its record");
+
+  next_left_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      next_done |-> next_left == next_rec_end - fetch_pos)
+  else $error("next slice end differs from its record");
 
   // FILL
   words_fit_slice_a :
@@ -381,6 +428,17 @@ bind udc_rbuf udc_rbuf_chk u_rbuf_chk (
     .after_exists        (u_sched.after_exists),
     .after_set           (u_sched.rec_set_q[u_sched.spare_rec_q[RecPtrW-2:0]+1'b1]),
     .spare_set           (u_sched.next_set),
+    .head_set            (u_sched.head_set),
+    .head_rec_set        (u_sched.rec_set_q[u_sched.head_index]),
+    .head_finished       (u_sched.head_finished),
+    .head_rec_finished   (u_sched.rec_finished_q[u_sched.head_index]),
+    .head_last_slot      (u_sched.head_last_slot),
+    .head_rec_last_slot  (u_sched.rec_last_slot_q[u_sched.head_index]),
+    .spare_rec_set       (u_sched.rec_set_q[u_sched.spare_index]),
+    .spare_finished      (u_sched.next_finished),
+    .spare_rec_finished  (u_sched.rec_finished_q[u_sched.spare_index]),
+    .spare_last_slot     (u_sched.next_last_slot),
+    .spare_rec_last_slot (u_sched.rec_last_slot_q[u_sched.spare_index]),
     .slice_words_total   (u_store.slice_words_total),
     .slice_bytes         (u_store.slice_bytes),
     .fetch_go            (u_store.fetch_go),
@@ -388,5 +446,12 @@ bind udc_rbuf udc_rbuf_chk u_rbuf_chk (
     .fetch_set           (u_sched.rec_set_q[u_store.cur_index]),
     .seg_words           (u_store.seg_words),
     .seg_fill            (u_store.seg_fill),
-    .seg_next            (u_store.seg_next)
+    .seg_next            (u_store.seg_next),
+    .fetch_pos           (u_store.fetch_pos_q),
+    .cur_done            (u_store.cur_done_q),
+    .cur_left            (u_store.cur_left_q),
+    .cur_rec_end         (u_store.rec_end_q[u_store.cur_index]),
+    .next_done           (u_store.next_done_q),
+    .next_left           (u_store.next_left_q),
+    .next_rec_end        (u_store.rec_end_q[u_store.cur_index+1'b1])
 );
