@@ -365,6 +365,8 @@ History of the table:
   into the window part. The store rows (m35, m36, m38, m66 and m67) moved by a
   few lines. No line of the history was lost. ``unit/ich`` kills all seven
   history rows on the new split.
+* Rows m05, m09 and m34 follow their lines, which moved when the rate
+  buffer's schedule and store took their record fields into flops.
 
 ==========  ================================================  ==================
 Row         Fault                                             Result
