@@ -10,23 +10,38 @@ cores=$(nproc)
 parallel=${FORMAL_JOBS:-$((cores > 3 ? cores / 2 : 1))}
 export TMPDIR=/tmp
 
-# Each proof is a harness, its script and a task of that script, longest first.
+# Each proof is a harness, its script and a task of that script, longest first. The rate
+# controller's induction is split into parts that run side by side, and its bounded tasks stay
+# in its script for traces from reset.
 proofs=(
   "udc_smux_order prove"
   "udc_smux eager"
-  "udc_rc eager"
-  "udc_rc free"
-  "udc_smux free"
 )
+for part in 61 62 63 53 54 51 52 55 3 1 41 42 43 45 46 47 48 49 2; do
+  proofs+=("udc_rc part$part")
+done
+proofs+=("udc_smux free")
 
+# Properties of a proof: the assertions its model holds once it is built, else every
+# assertion and claim of its harness
 properties() {
-  grep -oE '^ *[a-z_]+_p :' "dv/formal/$1_formal.sv" | tr -d ' :'
+  local model=$out/${1}_$2/model/design_prep.il
+  if [[ -f $model ]]; then
+    sed -n 's/^ *cell \$assert \\\(.*\)$/\1/p' "$model" | sed 's/\.gen_prove\.claim_p$//' | sort
+  else
+    grep -oE '^ *[a-z_]+_p :' "dv/formal/$1_formal.sv" | tr -d ' :'
+    grep -oE '^ *\) [a-z_]+_p \($' "dv/formal/$1_formal.sv" | tr -d ' ()'
+  fi
 }
 
-# An option of a task, or of every task
+# An option of a task, of one of its tags, or of every task
 option() {
-  local value
+  local value tag
   value=$(sed -n "s/^$2: $3 //p" "dv/formal/$1.sby" | head -1)
+  for tag in $(awk -v task="$2" '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 }
+      on && $1 == task { for (i = 2; i <= NF; i++) print $i }' "dv/formal/$1.sby"); do
+    [[ -n $value ]] || value=$(sed -n "s/^$tag: $3 //p" "dv/formal/$1.sby" | head -1)
+  done
   [[ -n $value ]] || value=$(sed -n "s/^$3 //p" "dv/formal/$1.sby" | head -1)
   echo "$value"
 }
@@ -39,7 +54,7 @@ done
 if [[ ${#missing[@]} -gt 0 ]]; then
   for proof in "${proofs[@]}"; do
     read -r name task <<<"$proof"
-    for property in $(properties "$name"); do
+    for property in $(properties "$name" "$task"); do
       echo "FAIL $name.$property ($task): ${missing[*]} not on PATH"
     done
   done
@@ -79,10 +94,10 @@ run_proof() {
     verdict=ERROR
   fi
 
-  for property in $(properties "$name"); do
+  for property in $(properties "$name" "$task"); do
     if [[ $verdict == PASS ]]; then
       line=PASS
-    elif [[ $verdict == FAIL ]] && grep -q "failed assertion .*\b$property\b" "$log"; then
+    elif [[ $verdict == FAIL ]] && grep 'failed assertion' "$log" | grep -qF "$property"; then
       line="FAIL counterexample in $work/engine_0"
     else
       line="FAIL $verdict, see $log"
