@@ -8,37 +8,37 @@ module udc_rc_chk
     parameter int unsigned RecordW   = 3 * RcW + 2 * HeadBitsW,
     parameter int unsigned ResultW   = NumThresholds + 2 * HeadBitsW
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input udc_cfg_sets_t              cfg_sets,
-    input logic                       pred_rc_qp_req_valid,
-    input udc_gtag_t                  pred_rc_qp_req_tag,
-    input logic                       rc_pred_qp_valid,
-    input logic          [   QpW-1:0] rc_pred_qp,
-    input logic                       pred_rc_size_valid,
-    input logic          [ SizeW-1:0] pred_rc_size,
-    input udc_gtag_t                  pred_rc_size_tag,
-    input logic                       rc_ec_stuff_valid,
-    input logic          [StuffW-1:0] rc_ec_stuff,
-    input logic                       rc_stat_overflow,
-    input logic          [GroupW-1:0] cur_group,
-    input logic signed   [   RcW-1:0] c_next,
-    input logic signed   [   RcW-1:0] size_rate_sum,
-    input logic signed   [   RcW-1:0] size_room,
-    input logic signed   [   RcW-1:0] size_removal,
+    input logic clk,
+    input logic rst_n,
+    input udc_cfg_sets_t cfg_sets,
+    input logic pred_rc_qp_req_valid,
+    input udc_gtag_t pred_rc_qp_req_tag,
+    input logic rc_pred_qp_valid,
+    input logic [QpW-1:0] rc_pred_qp,
+    input logic pred_rc_size_valid,
+    input logic [SizeW-1:0] pred_rc_size,
+    input udc_gtag_t pred_rc_size_tag,
+    input logic rc_ec_stuff_valid,
+    input logic [StuffW-1:0] rc_ec_stuff,
+    input logic rc_stat_overflow,
+    input logic [GroupW-1:0] cur_group,
+    input logic signed [RcW-1:0] c_next,
+    input logic signed [RcW-1:0] size_rate_sum,
+    input logic signed [RcW-1:0] size_room,
+    input logic signed [RcW-1:0] size_removal,
     // State tied to the groups by the invariants
-    input logic                       q1_valid,
-    input logic          [       1:0] size_ptr,
-    input logic signed   [   RcW-1:0] c_fill,
-    input logic          [RecordW-1:0] size_record,
-    input logic          [        3:0][RecordW-1:0] records,
-    input logic          [        3:0][ResultW-1:0] results,
-    input logic signed   [   RcW-1:0] q1_room,
-    input logic signed   [   RcW-1:0] q1_rate_sum,
-    input logic signed   [   RcW-1:0] q1_removal,
-    input logic          [        5:0][HeadBitsW-1:0] q1_heads,  // rate and room: 1, 2, c
-    input logic          [       6:0] smax_last,
-    input logic          [       6:0] smax_prev
+    input logic q1_valid,
+    input logic [1:0] size_ptr,
+    input logic signed [RcW-1:0] c_fill,
+    input logic [RecordW-1:0] size_record,
+    input logic [3:0][RecordW-1:0] records,
+    input logic [3:0][ResultW-1:0] results,
+    input logic signed [RcW-1:0] q1_room,
+    input logic signed [RcW-1:0] q1_rate_sum,
+    input logic signed [RcW-1:0] q1_removal,
+    input logic [5:0][HeadBitsW-1:0] q1_heads,  // rate and room: 1, 2, c
+    input logic [6:0] smax_last,
+    input logic [6:0] smax_prev
 );
 
   localparam int unsigned CountW = 16;
@@ -397,23 +397,23 @@ module udc_rc_chk
 
   // Per request: R(n) + J x rq, R(n - K) and the group's place in its slice
   /* verilator lint_off UNUSEDSIGNAL */
-  udc_cfg_t                       req_cfg;
+  udc_cfg_t                   req_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [     GroupW-1:0]     rate_acc_q;
-  logic     [     GroupW-1:0]     rate_acc_next;
-  logic     [       RateQW:0]     rate_now;
-  bits_t                          rate_sum_q;
-  bits_t                          rate_sum_now;
-  logic     [SliceCountW-1:0]     slice_count_q;  // groups of the slice requested so far
-  logic     [SliceCountW-1:0]     slice_index;
-  logic     [     GroupW-1:0]     lag_group_q;  // group n - K in its line
-  logic     [     GroupW-1:0]     lag_acc_q;
-  logic     [     GroupW-1:0]     lag_acc_next;
-  logic     [       RateQW:0]     lag_rate;
-  bits_t                          lag_sum_q;
-  bits_t                          lag_sum_now;
-  logic                           lag_due;
-  bits_t                          credit_bits;
+  logic     [     GroupW-1:0] rate_acc_q;
+  logic     [     GroupW-1:0] rate_acc_next;
+  logic     [       RateQW:0] rate_now;
+  bits_t                      rate_sum_q;
+  bits_t                      rate_sum_now;
+  logic     [SliceCountW-1:0] slice_count_q;  // groups of the slice requested so far
+  logic     [SliceCountW-1:0] slice_index;
+  logic     [     GroupW-1:0] lag_group_q;  // group n - K in its line
+  logic     [     GroupW-1:0] lag_acc_q;
+  logic     [     GroupW-1:0] lag_acc_next;
+  logic     [       RateQW:0] lag_rate;
+  bits_t                      lag_sum_q;
+  bits_t                      lag_sum_now;
+  logic                       lag_due;
+  bits_t                      credit_bits;
 
   assign req_cfg = cfg_sets[pred_rc_qp_req_tag.set_id];
   assign slice_index = pred_rc_qp_req_tag.slice_first ? '0 : slice_count_q;
@@ -445,30 +445,29 @@ module udc_rc_chk
         lag_acc_q   <= '0;
         lag_sum_q   <= '0;
       end else if (lag_due) begin
-        lag_group_q <= (lag_group_q == req_cfg.groups - GroupW'(1)) ? '0 :
-            lag_group_q + GroupW'(1);
-        lag_acc_q   <= lag_acc_next;
-        lag_sum_q   <= lag_sum_now;
+        lag_group_q <= (lag_group_q == req_cfg.groups - GroupW'(1)) ? '0 : lag_group_q + GroupW'(1);
+        lag_acc_q <= lag_acc_next;
+        lag_sum_q <= lag_sum_now;
       end
     end
   end
 
   // Group history by request count
-  logic     [  CountW-1:0]                    issue_count_q;  // groups past stage 1
-  logic     [  CountW-1:0]                    answer_count_q;
-  bits_t    [HistoryDepth-1:0]                hist_rate_sum_q;  // R(n) + J x rq
-  bits_t    [HistoryDepth-1:0]                hist_removal_q;
-  bits_t    [HistoryDepth-1:0]                hist_room_q;
-  bits_t    [HistoryDepth-1:0]                hist_smax_q;
-  bits_t    [HistoryDepth-1:0]                hist_fill_q;
-  logic     [HistoryDepth-1:0][SliceCountW-1:0] hist_index_q;
-  bits_t                                      fill_now;  // C(n) of the size a cycle ago
-  bits_t                                      own_fill_q;  // C(n) from the sizes and stuffing
-  logic     [   SizeW-1:0]                    last_size_q;
-  logic     [         3:0]                    sized_total_q;  // sizes since reset, up to 8
-  logic     [         3:0]                    issued_total_q;
-  logic     [  CountW-1:0]                    last_size_count;
-  udc_gtag_t                                  answer_tag;
+  logic      [      CountW-1:0]                  issue_count_q;  // groups past stage 1
+  logic      [      CountW-1:0]                  answer_count_q;
+  bits_t     [HistoryDepth-1:0]                  hist_rate_sum_q;  // R(n) + J x rq
+  bits_t     [HistoryDepth-1:0]                  hist_removal_q;
+  bits_t     [HistoryDepth-1:0]                  hist_room_q;
+  bits_t     [HistoryDepth-1:0]                  hist_smax_q;
+  bits_t     [HistoryDepth-1:0]                  hist_fill_q;
+  logic      [HistoryDepth-1:0][SliceCountW-1:0] hist_index_q;
+  bits_t                                         fill_now;  // C(n) of the size a cycle ago
+  bits_t                                         own_fill_q;  // C(n) from the sizes and stuffing
+  logic      [       SizeW-1:0]                  last_size_q;
+  logic      [             3:0]                  sized_total_q;  // sizes since reset, up to 8
+  logic      [             3:0]                  issued_total_q;
+  logic      [      CountW-1:0]                  last_size_count;
+  udc_gtag_t                                     answer_tag;
 
   assign last_size_count = size_count_q - CountW'(1);
   assign answer_tag = tags_q[answer_count_q[TagPtrW-1:0]];
@@ -558,7 +557,9 @@ module udc_rc_chk
   inv_fill_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       (size_ptr == size_count_q[1:0]) &&
-      ((sized_total_q == '0) || (c_fill == fill_of(last_size_count))))
+      ((sized_total_q == '0) || (c_fill == fill_of(
+      last_size_count
+  ))))
   else $error("c_q %0d differs from C(n) %0d", c_fill, fill_of(last_size_count));
 
   // Records of the groups with their QP out and no size yet
@@ -570,21 +571,25 @@ module udc_rc_chk
     inv_record_a :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         CountW'(ahead) < issue_count_q - size_count_q |->
-        records[count[1:0]] == record_of(count))
+        records[count[1:0]] == record_of(
+        count
+    ))
     else $error("record ring entry %0d differs from the group's bounds", count[1:0]);
   end
 
   inv_head_record_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      issue_count_q != size_count_q |-> size_record == record_of(size_count_q))
+      issue_count_q != size_count_q |-> size_record == record_of(
+      size_count_q
+  ))
   else $error("head record differs from the next size's bounds");
 
   // Results of sized groups that later requests read
   for (genvar back = 1; back < RingDepth; back++) begin : gen_result_check
-    logic [CountW-1:0] count;
+    logic    [CountW-1:0] count;
     // The flags feed the QP table only, which the bound leaves free.
     /* verilator lint_off UNUSEDSIGNAL */
-    result_t           result;
+    result_t              result;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign count  = size_count_q - CountW'(back);
@@ -593,8 +598,11 @@ module udc_rc_chk
     inv_result_a :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         (sized_total_q >= 4'(back)) && (req_count_q - count <= CountW'(3)) |->
-        (result.rate_slack == clip(hist_rate_sum_q[slot_of(count)] - fill_of(count))) &&
-        (result.room_slack == clip(hist_room_q[slot_of(count)] - fill_of(count))))
+        (result.rate_slack == clip(
+        hist_rate_sum_q[slot_of(count)] - fill_of(count)
+    )) && (result.room_slack == clip(
+        hist_room_q[slot_of(count)] - fill_of(count)
+    )))
     else $error("result ring entry %0d differs from the group's slack", count[1:0]);
   end
 
@@ -607,8 +615,11 @@ module udc_rc_chk
 
   inv_smax_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      issued_total_q != '0 |-> (bits_t'(smax_last) == smax_of(last_issue)) &&
-      (bits_t'(smax_prev) == (last_issue_first ? '0 : smax_of(last_issue - CountW'(1)))))
+      issued_total_q != '0 |-> (bits_t'(smax_last) == smax_of(
+      last_issue
+  )) && (bits_t'(smax_prev) == (last_issue_first ? '0 : smax_of(
+      last_issue - CountW'(1)
+  ))))
   else $error("Smax registers differ from the midpoint sizes of the last groups");
 
   // Every sized group stays within one midpoint group of the one before, or at R(n - K).
@@ -617,46 +628,73 @@ module udc_rc_chk
     bits_t              removal;
     bits_t              previous;
 
-    assign count   = size_count_q - CountW'(back);
+    assign count = size_count_q - CountW'(back);
     assign removal = hist_removal_q[slot_of(count)];
-    assign previous  = (hist_index_q[slot_of(count)] == '0) ? '0 : fill_of(count - CountW'(1));
+    assign previous = (hist_index_q[slot_of(count)] == '0) ? '0 : fill_of(count - CountW'(1));
 
     inv_chain_a :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         (sized_total_q >= 4'(back)) && (req_count_q - count < CountW'(HistoryDepth)) |->
-        (fill_of(count) >= removal) &&
-        (fill_of(count) <= bits_max(previous + smax_of(count), removal)))
+        (fill_of(
+        count
+    ) >= removal) && (fill_of(
+        count
+    ) <= bits_max(
+        previous + smax_of(count), removal
+    )))
     else $error("C(n) %0d outside its chain", fill_of(count));
   end
 
   // The guard of every group out: C(n - 3) and the midpoint sizes after it stay within cap(n)
   // however groups n - 2 to n are stuffed.
   for (genvar back = 1; back <= 3; back++) begin : gen_guard_check
-    logic [     CountW-1:0] count;
-    logic [SliceCountW-1:0] index;
-    bits_t                  cap;
-    bits_t                  through_prior;
-    bits_t                  through_second;
-    bits_t                  through_last;
+    logic  [     CountW-1:0] count;
+    logic  [SliceCountW-1:0] index;
+    bits_t                   cap;
+    bits_t                   through_prior;
+    bits_t                   through_second;
+    bits_t                   through_last;
 
     assign count = issue_count_q - CountW'(back);
     assign index = hist_index_q[slot_of(count)];
-    assign cap = (hist_rate_sum_q[slot_of(count)] <= hist_room_q[slot_of(count)]) ?
-        hist_rate_sum_q[slot_of(count)] : hist_room_q[slot_of(count)];
-    assign through_last = ((index >= SliceCountW'(1)) ?
-                           hist_removal_q[slot_of(count - CountW'(1))] : '0) + smax_of(count);
-    assign through_second = ((index >= SliceCountW'(2)) ?
-                             hist_removal_q[slot_of(count - CountW'(2))] : '0) +
-        ((index >= SliceCountW'(1)) ? smax_of(count - CountW'(1)) : '0) + smax_of(count);
-    assign through_prior = ((index >= SliceCountW'(3)) ? fill_of(count - CountW'(3)) : '0) +
-        ((index >= SliceCountW'(2)) ? smax_of(count - CountW'(2)) : '0) +
-        ((index >= SliceCountW'(1)) ? smax_of(count - CountW'(1)) : '0) + smax_of(count);
+    assign cap = (hist_rate_sum_q[slot_of(
+        count
+    )] <= hist_room_q[slot_of(
+        count
+    )]) ? hist_rate_sum_q[slot_of(
+        count
+    )] : hist_room_q[slot_of(
+        count
+    )];
+    assign through_last = ((index >= SliceCountW'(1)) ? hist_removal_q[slot_of(
+        count-CountW'(1)
+    )] : '0) + smax_of(
+        count
+    );
+    assign through_second = ((index >= SliceCountW'(2)) ? hist_removal_q[slot_of(
+        count-CountW'(2)
+    )] : '0) + ((index >= SliceCountW'(1)) ? smax_of(
+        count - CountW'(1)
+    ) : '0) + smax_of(
+        count
+    );
+    assign through_prior = ((index >= SliceCountW'(3)) ? fill_of(
+        count - CountW'(3)
+    ) : '0) + ((index >= SliceCountW'(2)) ? smax_of(
+        count - CountW'(2)
+    ) : '0) + ((index >= SliceCountW'(1)) ? smax_of(
+        count - CountW'(1)
+    ) : '0) + smax_of(
+        count
+    );
 
     inv_guard_a :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         issued_total_q >= 4'(back) |->
         (through_prior <= cap) && (through_second <= cap) && (through_last <= cap) &&
-        (hist_removal_q[slot_of(count)] <= cap))
+        (hist_removal_q[slot_of(
+        count
+    )] <= cap))
     else $error("guard of group %0d exceeds cap(n) %0d", index, cap);
   end
 
@@ -682,12 +720,12 @@ module udc_rc_chk
     stage_room[0]     = q1_room;
     for (int back = 1; back < 4; back++) begin
       stage_rate_sum[back] = (stage_index >= SliceCountW'(back)) ?
-          hist_rate_sum_q[slot_of(stage_count - CountW'(back))] : stage_credit;
-      stage_room[back] = hist_room_q[slot_of(stage_count - CountW'(back))];
+          hist_rate_sum_q[slot_of(stage_count-CountW'(back))] : stage_credit;
+      stage_room[back] = hist_room_q[slot_of(stage_count-CountW'(back))];
     end
     for (int back = 1; back < 3; back++) begin
       stage_removal[back] = (stage_index >= SliceCountW'(back)) ?
-          hist_removal_q[slot_of(stage_count - CountW'(back))] : '0;
+          hist_removal_q[slot_of(stage_count-CountW'(back))] : '0;
     end
     stage_heads[5] = clip(stage_rate_sum[1] - stage_removal[1]) +
         head_t'(stage_rate_sum[0] - stage_rate_sum[1]);
@@ -710,9 +748,11 @@ module udc_rc_chk
 
   inv_stage_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) q1_valid |->
-      (q1_rate_sum == hist_rate_sum_q[slot_of(stage_count)]) &&
-      (q1_removal == hist_removal_q[slot_of(stage_count)]) &&
-      (q1_heads[5] == stage_heads[5]) && (q1_heads[3] == stage_heads[3]) &&
+      (q1_rate_sum == hist_rate_sum_q[slot_of(
+      stage_count
+  )]) && (q1_removal == hist_removal_q[slot_of(
+      stage_count
+  )]) && (q1_heads[5] == stage_heads[5]) && (q1_heads[3] == stage_heads[3]) &&
       (q1_heads[1] == stage_heads[1]) &&
       ((stage_index < SliceCountW'(3)) || (q1_heads[4] == stage_heads[4]) &&
        (q1_heads[2] == stage_heads[2]) && (q1_heads[0] == stage_heads[0])))
@@ -739,34 +779,34 @@ module udc_rc_chk
 endmodule
 
 bind udc_rc udc_rc_chk u_rc_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .cfg_sets            (cfg_sets),
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_sets(cfg_sets),
     .pred_rc_qp_req_valid(pred_rc_qp_req_valid),
-    .pred_rc_qp_req_tag  (pred_rc_qp_req_tag),
-    .rc_pred_qp_valid    (rc_pred_qp_valid),
-    .rc_pred_qp          (rc_pred_qp),
-    .pred_rc_size_valid  (pred_rc_size_valid),
-    .pred_rc_size        (pred_rc_size),
-    .pred_rc_size_tag    (pred_rc_size_tag),
-    .rc_ec_stuff_valid   (rc_ec_stuff_valid),
-    .rc_ec_stuff         (rc_ec_stuff),
-    .rc_stat_overflow    (rc_stat_overflow),
-    .cur_group           (cur_group),
-    .c_next              (c_next),
-    .size_rate_sum       (size_record_q.rate_sum),
-    .size_room           (size_record_q.room),
-    .size_removal        (size_record_q.removal),
-    .q1_valid            (q1_valid_q),
-    .size_ptr            (size_ptr_q),
-    .c_fill              (c_q),
-    .size_record         (size_record_q),
-    .records             (record_q),
-    .results             (result_q),
-    .q1_room             (q1_room_q),
-    .q1_rate_sum         (q1_rate_sum_q),
-    .q1_removal          (q1_removal_q),
-    .q1_heads            ({
+    .pred_rc_qp_req_tag(pred_rc_qp_req_tag),
+    .rc_pred_qp_valid(rc_pred_qp_valid),
+    .rc_pred_qp(rc_pred_qp),
+    .pred_rc_size_valid(pred_rc_size_valid),
+    .pred_rc_size(pred_rc_size),
+    .pred_rc_size_tag(pred_rc_size_tag),
+    .rc_ec_stuff_valid(rc_ec_stuff_valid),
+    .rc_ec_stuff(rc_ec_stuff),
+    .rc_stat_overflow(rc_stat_overflow),
+    .cur_group(cur_group),
+    .c_next(c_next),
+    .size_rate_sum(size_record_q.rate_sum),
+    .size_room(size_record_q.room),
+    .size_removal(size_record_q.removal),
+    .q1_valid(q1_valid_q),
+    .size_ptr(size_ptr_q),
+    .c_fill(c_q),
+    .size_record(size_record_q),
+    .records(record_q),
+    .results(result_q),
+    .q1_room(q1_room_q),
+    .q1_rate_sum(q1_rate_sum_q),
+    .q1_removal(q1_removal_q),
+    .q1_heads({
       q1_head_rate_1_q,
       q1_head_room_1_q,
       q1_head_rate_2_q,
@@ -774,6 +814,6 @@ bind udc_rc udc_rc_chk u_rc_chk (
       q1_head_rate_c_q,
       q1_head_room_c_q
     }),
-    .smax_last           (smax_last_q),
-    .smax_prev           (smax_prev_q)
+    .smax_last(smax_last_q),
+    .smax_prev(smax_prev_q)
 );
