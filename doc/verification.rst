@@ -456,6 +456,87 @@ Property                  Claim                                   Checker form
 ``qp_range_p``            ``QP(n) <= QPmax``                      ``qp_range_a``
 ========================  ======================================  ===================
 
+These properties are proved without a bound by k-induction
+(``udc_rc.sby``, tasks ``part1`` to ``part63``). The induction needs the
+controller's queued state tied to the groups the harness has seen. The
+harness keeps ``C(n)`` and the QP of the last eight groups, names each group
+by its distance back from the next request, and computes ``R(n)``, ``E(n)``,
+``R(n - K)`` and ``Smax`` of any of them from the set's constants. The
+central claim is the guard bound. For every group ``n`` whose QP is out,
+
+``max(C(n - 3) + Smax(n - 2) + Smax(n - 1) + Smax(n), R(n - 2 - K) +
+Smax(n - 1) + Smax(n), R(n - 1 - K) + Smax(n), R(n - K)) <= cap(n)``,
+
+with the terms before the slice's first group taken as zero. This is what the
+guard checks when it picks a QP. When it falls back to ``QPmax`` the bound
+follows from the bound of group ``n - 1``, because ``cap(n)`` grows by at least
+``Smax`` at ``QPmax`` per group in this set (17 bits against ``rq = 21`` and a
+step of ``E`` of 17). Together with the chain of every sized group the guard
+bound gives ``C(n) <= cap(n)`` when the size of ``n`` arrives, whatever the
+sizes and the stuffing of ``n - 2`` and ``n - 1``.
+
+=====================  ===============================================  ======================
+Invariant              Claim                                            Checker form
+=====================  ===============================================  ======================
+``counters_p``         the harness's positions, counters and group      none (harness only)
+                       history agree, and nothing moves before the
+                       set settles
+``set_copy_p``         the set registers and their derived values hold  none (one set only)
+                       the set from the second and third cycle on
+``request_state_p``    the request side holds ``E(p - 1)``, the         none
+                       margins of ``p - 2``, the rates and steps of
+                       ``p - 2`` and ``p - 1``, the group count and the
+                       lag countdown after the request of ``p - 1``
+``sequence_p``         the current rate sequence shows group ``p`` and  ``rate_position_a``
+                       the lagged one group ``p - K``                   (group only)
+``stage_p``,           stage 1 holds group ``p - 1`` with its bounds,   ``inv_stage_a`` (room
+``stage_guard_p``      and its guard terms read ``C(p - 4)`` and        terms from the slice's
+                       ``Smax(p - 3)``                                  fourth group on)
+``issue_p``            the output QP and the ``Smax`` registers belong  ``inv_smax_a``
+                       to the last group out and the one before it
+``record_p``,          every record ring entry of a group with its QP   ``inv_record_a``,
+``head_record_p``      out and no size, and the head record, hold       ``inv_head_record_a``
+                       ``R(n) + J x rq``, ``E(n)``, ``R(n - K)`` and
+                       their margins
+``result_p``           the slack entries of the sized groups that       ``inv_result_a``
+                       requests still read hold ``R(n) + J x rq - C(n)``
+                       and ``E(n) - C(n)``
+``fill_state_p``       ``c_q`` is ``C(s - 1)`` and the harness's        ``inv_fill_a``
+                       running sum agrees with it
+``chain_p``            ``R(n - K) <= C(n) <= max(C(n - 1) + Smax(n),    ``inv_chain_a``
+                       R(n - K))`` for the last five sized groups
+``guard_p``            the guard bound above for the last three groups  ``inv_guard_a``
+                       out, and ``QP(n) <= QPmax``
+=====================  ===============================================  ======================
+
+Each claim is a ``udc_formal_claim`` instance. The induction is split into 19
+parts that run side by side, each asserting its own claims and assuming every
+other claim one cycle late through a register. Each part then proves its
+claims at step ``k`` from every claim at step ``k - 1``, which is the
+induction of the whole set, so no part leans on a claim at the step it
+proves. Together they are one k-induction of all the claims. Part 1 holds the
+six properties, part 2 the harness, set and request-side claims, part 3 the
+stage 1 and issue claims, parts 41 to 49 the records, results, head record
+and ``c_q``, parts 51 to 55 the chain at distances 1 to 5 and parts 61 to 63
+the guard bound at distances 1 to 3. The bounded tasks
+``free`` (depth 16) and ``eager`` (depth 60) stay in ``udc_rc.sby`` for traces
+from reset and run every claim as an assertion, but ``make formal`` no longer
+runs them, because the induction covers every state they reach. With the
+claims they were last run to depth 12 (free) and 30 (eager), and passed.
+
+In simulation the bound checker forms ``R(n)``, ``R(n - K)`` and ``C(n)``
+itself from the set and the ports, for every set, column count and chroma
+format the tests use, and ``Smax`` from the QP and the group's components.
+It takes ``E(n)`` from the room that stage 1 gave each group, because ``E(n)``
+in general needs the whole floor derivation. ``line_budget_a`` and
+``slice_budget_a`` check it at line and slice ends. For the same reason the
+room terms of stage 1 are checked only from the slice's fourth group on,
+where they no longer start from ``E(-1)``. The request-side registers and the
+second set's copies are tied in the proof only. ``unit/rc`` (eight scenarios)
+passes with every checker form, and ``noise_6bpp_permissive`` and
+``busy_after_flat`` pass with all of them but ``inv_stage_a``, which was added
+after their run.
+
 Substream multiplexer
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -574,17 +655,19 @@ Invariant                  Claim                                           Check
 Engines and depths
 ~~~~~~~~~~~~~~~~~~
 
-The request-order proof is k-induction with ``smtbmc bitwuzla`` at depth 2,
-a base case of two cycles from reset and one induction step from any state in
-which every property and invariant holds, so it has no bound. Every other
-proof is bounded model checking with ``smtbmc bitwuzla`` from reset, so it
-holds for every input sequence up to its depth. The other two harnesses run twice,
-once with the timing free and once with every request, size, word and length
-at its first legal cycle (``Eager``), which reaches further for the same
-depth. ``dv/formal/run.sh`` prints one line per property with its engine,
-depth and runtime, and fails on a failed, undecided or timed-out proof or a
-missing tool. It runs half as many proofs at a time as the machine has cores,
-and one on a machine of up to three cores (``FORMAL_JOBS`` overrides this).
+The request-order proof and the parts of the occupancy proof are k-induction
+with ``smtbmc bitwuzla`` at depth 2. The assertions are sampled at the clock,
+so this is a base case of two cycles from reset and one induction step from
+any state in which every claim holds, and the proofs have no bound. The
+multiplexer's proofs are bounded model checking with ``smtbmc bitwuzla`` from
+reset, so they hold for every input sequence up to their depth. That harness
+runs twice, once with the timing free and once with every word and length at
+its first legal cycle (``Eager``), which reaches further for the same depth.
+``dv/formal/run.sh`` prints one line per assertion of each proof with its
+engine, depth and runtime, and fails on a failed, undecided or timed-out proof
+or a missing tool. It runs half as many proofs at a time as the machine has
+cores, and one on a machine of up to three cores (``FORMAL_JOBS`` overrides
+this).
 
 =============  ======  =====  =========  ===============================================
 Harness        Timing  Depth  Runtime    Reach
@@ -592,11 +675,8 @@ Harness        Timing  Depth  Runtime    Reach
 mux request    free    k 2    37 min     unbounded: every initial and regular step and
 order                                    every slice end of slices of 32 groups or
                                          more, with both queues at most 16 deep
-rate control   free    16     38 s       groups 0 to 6 of the first slice under every
-                                         timing, including the credit ``J x rq``
-rate control   eager   60     15 min     all 48 groups of the first slice (the last
-                                         size at cycle 55) and the first two groups of
-                                         the next
+rate control   free    k 2    31 min     unbounded: every group of every slice under
+occupancy                                every request and size timing, 19 parts
 multiplexer    free    12     44 s       slices of up to about three groups, from
                                          their first word to their last, every step
                                          made at the slice's tail
@@ -604,47 +684,68 @@ multiplexer    eager   16     22 min     slices of up to about five groups, and
                                          slices back to back
 =============  ======  =====  =========  ===============================================
 
-In ``.ci/run`` on an eight-core machine, beside the other CI steps, the four bounded
-runs took 59 s, 694 s, 28 s and 966 s in the order of the table, and the whole
-``make formal`` about 16 minutes. The runtimes in the table are from one
-``make formal`` on a heavily loaded shared machine, with two proofs running at
-a time (``FORMAL_JOBS``). The whole run took 22
-minutes there, over the ten minutes we aim for, and the multiplexer's eager
-run spent 10 of its 22 minutes on its last step. These four runs take about
-30 CPU-minutes together. The figures were measured with two proofs at a time,
-before the runner took its parallelism from ``nproc``, and ``make formal`` has
-not been run in full since. Each proof fails after ``FORMAL_TIMEOUT`` seconds,
-5,400 by default because the request-order proof took 2,197 s in its first
-run and 3,333 s (49 CPU-minutes for the whole ``make formal``) in a
-``.ci/run`` at a load average near 20, and ``.ci/run`` raises it to 6,000 on
-a machine with fewer than eight cores.
+The multiplexer rows are from one ``make formal`` on a heavily loaded shared
+machine with two proofs at a time, where the eager run spent 10 of its 22
+minutes on its last step. In a ``.ci/run`` on an eight-core machine the two
+multiplexer runs took 28 s and 966 s. Each proof fails after
+``FORMAL_TIMEOUT`` seconds, 5,400 by default because the request-order proof
+took 2,197 s in its first run and 3,333 s in a ``.ci/run`` at a load average
+near 20, and ``.ci/run`` raises it to 6,000 on a machine with fewer than
+eight cores.
 
 The request-order row is from one run on the loaded shared machine, beside
 two other proofs, with 20.7 CPU-minutes of its 37 minutes spent by the
-solver. Earlier versions of the harness, with the queues limited only by
+solver. Earlier versions of that harness, with the queues limited only by
 their depth, had not returned after 30 minutes with bitwuzla, 15 with yices
 and 5 with boolector, and abc pdr on the final harness reached frame 19 in
-14 minutes without a result. With the new proof ``make formal`` needs about
-51 CPU-minutes, against the 20 we aim for, because no k-induction supersedes
-a bounded run yet.
+14 minutes without a result.
 
-For the rate controller we tried k-induction on the six properties alone
-(free timing, depth 8). Its induction step fails at once on ``no_overflow_p``
-from a state in which ``c_q``, the slack and record rings and the ``Smax``
-registers of the open groups disagree with the harness's ``C(n)``. Closing it
-needs invariants that tie every ring entry, the rate sequences and ``c_q`` to
-the harness's sums, which we have not written, so the bounded runs stay as
-they are.
+The occupancy parts were run outside ``make formal``, up to twelve side by
+side, on the shared machine at a load average between 20 and 37, where a
+solver got about a tenth of a core. Their wall and CPU times (user and system
+of ``sby`` and everything it starts) were:
+
+=========================  =================  ==========  =======
+Part                       Claims             Wall        CPU
+=========================  =================  ==========  =======
+1                          six properties     492 s       70 s
+2                          harness, set,      196 s       30 s
+                           request side
+3                          stage 1, issue     728 s       103 s
+41, 42, 43                 records            133-158 s   13-16 s
+45, 46, 47                 results            296-422 s   41-67 s
+48                         head record        181 s       20 s
+49                         ``c_q``            301 s       42 s
+51 to 55                   chain              313-778 s   23-69 s
+61                         guard, distance 1  1,803 s     335 s
+62                         guard, distance 2  1,879 s     383 s
+63                         guard, distance 3  1,563 s     251 s
+=========================  =================  ==========  =======
+
+Together the parts take about 28 CPU-minutes, against about 13 for the two
+bounded runs they replace, so ``make formal`` needs about 66 CPU-minutes where it needed 51.
+The guard parts set the time, because each must show that the QP picked in
+stage 1, or the fallback to ``QPmax``, keeps the bound. As one proof of all
+claims the induction step had not returned after 25 minutes with bitwuzla and
+18 with yices on the same machine, and with six coarser parts the records,
+the chain and the guard ran 45 minutes each without a result.
+``make formal`` with the parts has not been run in full, so its wall time in
+CI is not measured.
+
+We first tried k-induction of the six properties alone (free timing, depth
+8). Its step failed at once on ``no_overflow_p`` from a state in which
+``c_q``, the slack and record rings and the ``Smax`` registers disagreed with
+the harness's ``C(n)``. The invariants above close it.
 
 What the proofs do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The occupancy bound is not proved unbounded. k-induction of the rate
-  controller fails without invariants on its rings, and abc pdr ran 20
-  minutes without a result. With
-  free timing a BMC step of the rate controller takes about three times as
-  long as the one before from depth 14 on, so the free run stops well short
-  of a slice, and only the eager run reaches a slice end.
+* The occupancy proof covers one set, one slice to a frame and set 0 only,
+  with the sizes and QPs free. Other sets, two sets in turn, several columns
+  and subsampled chroma are checked by the bound checker in simulation only.
+  The QP table, the thresholds and the flatness flag are left free by the
+  bound, so which QP the guard picks is not proved, only that it keeps the
+  bound.
 * The multiplexer's regular steps, made ``M`` groups behind the coder, need
   14 queued groups, which no BMC depth we can run reaches. The eager BMC
   needs about 21 cycles to show the first regular step's words at the output,
@@ -661,6 +762,11 @@ What the proofs do not cover
 
 The faults below are deliberate test bugs, which we planted in copies of the
 units, never in ``rtl/``:
+
+* The ``Smax`` register of the group before a slice's first group left at the
+  last group of the slice before (``smax_last_q`` in place of ``smax_last``).
+  No request reads that value, so the fault does not change a QP, but
+  ``inv_smax_a`` failed in all eight scenarios of ``unit/rc``.
 
 * Stuffing skipped when a group falls one bit short of ``R(n - K)``
   (``stuff_diff > 1`` in place of ``> 0``). The eager run, cut to depth 40,
