@@ -533,9 +533,8 @@ in general needs the whole floor derivation. ``line_budget_a`` and
 room terms of stage 1 are checked only from the slice's fourth group on,
 where they no longer start from ``E(-1)``. The request-side registers and the
 second set's copies are tied in the proof only. ``unit/rc`` (eight scenarios)
-passes with every checker form, and ``noise_6bpp_permissive`` and
-``busy_after_flat`` pass with all of them but ``inv_stage_a``, which was added
-after their run.
+passes with every checker form, and so do ``noise_6bpp_permissive`` and
+``busy_after_flat``.
 
 Substream multiplexer
 ~~~~~~~~~~~~~~~~~~~~~
@@ -675,7 +674,7 @@ Harness        Timing  Depth  Runtime    Reach
 mux request    free    k 2    37 min     unbounded: every initial and regular step and
 order                                    every slice end of slices of 32 groups or
                                          more, with both queues at most 16 deep
-rate control   free    k 2    31 min     unbounded: every group of every slice under
+rate control   free    k 2    24 min     unbounded: every group of every slice under
 occupancy                                every request and size timing, 19 parts
 multiplexer    free    12     44 s       slices of up to about three groups, from
                                          their first word to their last, every step
@@ -729,8 +728,11 @@ stage 1, or the fallback to ``QPmax``, keeps the bound. As one proof of all
 claims the induction step had not returned after 25 minutes with bitwuzla and
 18 with yices on the same machine, and with six coarser parts the records,
 the chain and the guard ran 45 minutes each without a result.
-``make formal`` with the parts has not been run in full, so its wall time in
-CI is not measured.
+All 19 parts through ``dv/formal/run.sh``, four at a time
+(``FORMAL_JOBS=4``) on the same machine at a load average near 23, passed in
+24 minutes of wall time and 31.5 CPU-minutes, the guard parts taking 16 to 23
+minutes each and every other part under 7. ``make formal`` with the parts has
+not been run in full, so its wall time in CI is not measured.
 
 We first tried k-induction of the six properties alone (free timing, depth
 8). Its step failed at once on ``no_overflow_p`` from a state in which
