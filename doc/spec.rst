@@ -208,14 +208,15 @@ pixels and outside the current group. A vector is allowed only when
 ``i - v >= 0``. BP exists in 4:4:4 only and only when enabled in the header.
 
 A group can be coded with BP only when its QP is at least ``QPbp = 6``, at
-every depth. A BP luma unit of width ``w`` after a predicted size of 0 takes
+every depth. Every BP unit is coded against a predicted size of 0 (see `Size
+prediction`_), so a BP luma unit of width ``w`` takes at most
 ``1 + 10 + (w + 2) + 3w = 4w + 13`` bits (flag, mode field with the vector,
-prefix and residuals), the most a BP luma unit of that width can take. With
-``w`` at most ``mw(0) = bpc - floor(QP / 2)`` this is at most ``4 x bpc + 1``
-from ``QP = 6`` on and ``4 x bpc + 5`` at ``QP = 4`` and 5. From ``QPbp`` on a
-BP luma unit therefore fits the P-mode term of ``maxSe`` (see `Substream
-multiplexing`_), and BP adds no term of its own. A decoder rejects a BP group
-below ``QPbp``.
+prefix and residuals). With ``w`` at most ``mw(0) = bpc - floor(QP / 2)`` this
+is at most ``4 x bpc + 1`` from ``QP = 6`` on and ``4 x bpc + 5`` at ``QP = 4``
+and 5. From ``QPbp`` on a BP luma unit therefore fits the P-mode term of
+``maxSe`` (see `Substream multiplexing`_), and BP adds no term of its own. A
+BP chroma unit takes at most ``4w + 1`` bits, as a P-mode chroma unit after a
+predicted size of 0 does. A decoder rejects a BP group below ``QPbp``.
 
 Quantization and reconstruction in P-mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -264,8 +265,16 @@ Size prediction
 
 Each component keeps a predicted size ``ps(c)``. It is 0 at the start of every
 line. After a P-mode unit it becomes that unit's ``rsize``, after a midpoint
-unit ``mw(c)`` of that group, and an ICH group leaves it unchanged. A unit uses
-``pse = min(ps(c), mw(c))`` with the current group's ``mw``.
+unit ``mw(c)`` of that group, and an ICH group leaves it unchanged. A unit of
+a MAP group uses ``pse = min(ps(c), mw(c))`` with the current group's ``mw``.
+A unit of a BP group uses ``pse = 0``, and its ``rsize`` becomes ``ps(c)`` as
+for MAP.
+
+A BP group often follows a midpoint group, and with ``pse = mw`` its units
+would be coded in the full midpoint width, which together with the mode field
+makes BP larger than midpoint mode even when it predicts exactly. With
+``pse = 0`` an exact BP group costs its mode field, three one-bit prefixes and
+the padding.
 
 Group syntax
 ------------
@@ -717,46 +726,106 @@ Block prediction
 ~~~~~~~~~~~~~~~~
 
 BP is considered for group ``n`` when BP is enabled and ``k >= 2`` within the
-line. Costs are taken over the real pixels of group ``n - 2`` (position
-``i2 = i - 6``) using coded-space source samples only:
+line. The decision is taken on group ``n - 2`` of the same line, at position
+``i2 = i - 6``, from coded-space source samples of the line and the
+reconstructed line above. It estimates the bits that group ``n - 2`` would
+take with BP and with MAP at the QP of group ``n - 2``, and group ``n`` uses
+BP when BP wins on group ``n - 2``. Group ``n - 2`` is never the last group of
+its line, so its three pixels are real.
 
-* ``SADbp(v)`` is the sum over its pixels and components of
-  ``|x(i2 + j) - x(i2 + j - v)|``, for every vector ``v`` from 3 to 32 with
-  ``i2 - v >= 0`` and ``i - v >= 0``;
-* ``SADmap`` is the sum of ``|x - P|`` with ``P`` the MAP predictor whose left
-  neighbour is the source pixel ``x(i2 - 1)`` for all three pixels (as MAP uses
-  one left neighbour) and whose ``b`` and ``cc`` come from the reconstructed
-  line above (on a first line ``P`` is that left neighbour).
+Vector costs. A vector ``v`` from 3 to 32 is allowed when ``i2 - v >= 0``.
+For every allowed vector, pixel ``j`` (0 to 2) and component ``c``::
 
-The best vector of group ``n - 2`` is the one with the smallest ``SADbp``, the
-smallest vector on equal cost. Group ``n - 2`` wins when::
+    d(v, j, c) = |x(i2 + j, c) - x(i2 + j - v, c)|
+    SAD(v)     = sum over j and c of d(v, j, c)
+    D(v, c)    = max over j of d(v, j, c)
 
-    SADbp(best) + (16 << (QP(n - 2) >> 1)) < SADmap
+The best vector ``vb`` is the allowed vector with the smallest ``SAD(v)``, the
+smallest vector on equal SAD, and ``Dbp(c) = D(vb, c)``. The SAD only picks
+the vector. A group ``n - 2`` without an allowed vector (``k = 2``) does not
+win, and its MAP cost is not needed.
 
-The bias is 16 luma quantization steps at the QP of group ``n - 2`` and stands
-for the 5 or 10 mode bits that a BP group spends beyond MAP. We chose 16 from
-model runs of the RGB frames of ``corpus_8bpp`` with biases from 0 to 32 steps,
-so those frames are no independent check of it. A group ``n - 2`` that has no
-allowed vector does not win.
+MAP cost. ``Dmap(c)`` is the largest over ``j`` of ``|x(i2 + j, c) - P(j, c)|``
+with ``P`` the MAP predictor whose left neighbour is the source pixel
+``x(i2 - 1, c)`` for all three pixels and whose ``b`` and ``cc`` come from the
+reconstructed line above. On a first line ``P`` is that left neighbour.
 
-The decision also keeps one bit ``on`` per line, clear at the start of the
-line. Group ``n`` uses BP, with the best vector of group ``n - 2``, when group
-``n - 2`` wins and either ``on`` is set or group ``n - 3`` of the same line
-also won with the same best vector. ``on`` then takes the decision of group
-``n``, so BP is entered after two wins in a row with one vector and left at the
-first group ``n - 2`` that does not win. Without the entry rule the best of up
-to 30 vectors beats ``SADmap`` on noise by chance, and the group pays the mode
-bits for a prediction no better than MAP. Two groups in a row with one vector
-also let most BP groups use the repeat code.
+Bit estimate. With ``s(c)`` the step of component ``c`` at ``QP(n - 2)`` (see
+`Quantization`_) and ``h(c) = 2^(s(c) - 1)``, or 0 when ``s(c) = 0``, the
+estimated residual size of a largest difference ``D`` is::
 
-A group that BP is chosen for is coded with BP only when its own QP, the QP
-the rate controller gives group ``n``, is at least ``QPbp``. Below ``QPbp`` the
-group is coded exactly as when BP is not chosen, with MAP as its P-mode. The
-decision and ``on`` do not depend on the QP of group ``n``.
+    u(D, c) = (D + h(c)) >> s(c)
+    z(D, c) = 0                          when u(D, c) = 0
+            = floor(log2(u(D, c))) + 2   otherwise
 
-``on`` follows the decision, whichever mode the group is then coded in. A
-group coded in BP mode codes ``10 111`` when its vector equals the vector of
+which is ``rs`` of ``u`` taken as a positive quantized residual. The estimate
+of a group with largest differences ``D(c)`` and ``m`` mode bits in
+substream 0 is::
+
+    E(D, m) = max(5, m + 3 z(D(0), 0)) + max(5, 1 + 3 z(D(1), 1))
+              + max(5, 1 + 3 z(D(2), 2))
+
+It counts three residuals and a one-bit prefix per unit, the flatness flag
+and mode field in ``m``, and the 5-bit minimum unit length. The MAP estimate
+is ``Emap = E(Dmap, 2)``. Equivalently, ``z(D, c) = 0`` when
+``D + h(c) < 2^s(c)``, else the position of the leading one of ``D + h(c)``
+minus ``s(c)`` plus 2, so no shifter is needed.
+
+Win. Group ``n - 2`` continues a run when group ``n - 3`` is in the same line
+and won with the same best vector ``vb``. Group ``n - 2`` with an allowed
+vector wins when::
+
+    E(Dbp, 2)  <= Emap     if it continues a run
+    E(Dbp, 12) <= Emap     otherwise
+
+12 mode bits are the flag, the five-bit BP code, the five-bit vector and a
+one-bit prefix. A new vector must pay for them against MAP, so noise, where
+one of up to 30 vectors beats MAP by chance, seldom starts a run. A running
+vector is charged no more mode bits than MAP, because the estimate comes from
+group ``n - 2`` and does not see group ``n``, and a vector that predicts
+exactly then stays in use even where the QP is high and MAP's quantized
+residuals are small. We chose the two cases, the 10 extra bits and the ties
+from model runs on the ``periodic`` frame and the RGB frames of
+``corpus_8bpp``, so those frames are no independent check of them.
+
+Use. Group ``n`` uses BP, with vector ``vb`` of group ``n - 2``, when group
+``n - 2`` wins. The win and ``vb`` of group ``n - 2`` are kept for the next
+decision whether or not group ``n`` is then coded in BP mode. Group ``n`` is
+coded with BP only when its own QP, the QP the rate controller gives group
+``n``, is at least ``QPbp``. Below ``QPbp`` the group is coded exactly as when
+BP is not chosen, with MAP as its P-mode. The decision does not depend on the
+QP of group ``n``.
+
+A group coded in BP mode codes ``10 111`` when its vector equals the vector of
 the last group of the line coded in BP mode, else ``10 110`` and the vector.
+
+Cases at the edges of a line:
+
+* ``k = 2``: group ``n - 2`` is the first group of the line, has no allowed
+  vector and does not win. ``k = 3`` allows ``v = 3`` only and never continues
+  a run, because group ``n - 3``, the first group of the line, did not win.
+* A line start inside the window allows only the vectors with
+  ``i2 - v >= 0``, and then ``i - v >= 0`` holds for group ``n``.
+* On the first line of a slice BP is considered as on any other line, and
+  MAP's cost uses ``P = x(i2 - 1, c)``.
+* When ``vb`` of group ``n - 2`` differs from ``vb`` of group ``n - 3``,
+  group ``n - 2`` starts a new run and needs ``E(Dbp, 12) <= Emap`` to win.
+  Group ``n`` then predicts with the new vector, while group ``n - 1`` used the
+  old one, and group ``n`` codes ``10 110`` and its vector unless the vector
+  equals that of the last group of the line coded in BP mode.
+* The last group of a line, when short, uses BP as any other group ``n``, and
+  its padded pixels are predicted like real ones.
+
+Quantities and widths, at ``cbd`` up to 13 bits:
+
+==============  ======  ==============================================
+Quantity        Bits    Range
+==============  ======  ==============================================
+``d``, ``D``    13      0 to ``2^cbd(c) - 1``
+``SAD``         17      0 to ``9 x (2^13 - 1)``
+``z``           4       0 to 14
+``E``           8       15 to 140
+==============  ======  ==============================================
 
 Framing errors
 --------------
