@@ -166,14 +166,29 @@ Block prediction
 front end the decision for each group ``BpDecLatency`` (1) cycle after the
 group, from a register. It keeps 36 source pixels of the line in flops. Over the
 three cycles after group ``n - 2`` arrives it compares one pixel per cycle with
-the source history and sums the 30 vector costs with carry-save adders, forms
-the MAP cost from the window, and two cycles later stores the decision in one of
-two slots by group parity. The QP of group ``n - 2`` (``rc_bp_qp``, 3 cycles
-after the group) sets the bias, which is taken off the MAP cost in the cycle
-of the last step. Three flops (``won_q``, ``won_code_q``, ``on_q``) carry the
-outcome of the previous group for the entry rule and change only when a
-decision is stored. They need no clear at a line start, because group 0 has no
-allowed vector and never wins. Group ``n`` arrives at least 6 cycles after group
+the source history for ten vectors at a time. Each vector's SAD is summed with
+carry-save adders, and beside it the largest difference of each component is
+taken as a ones' complement and its sign, so that no incrementer is needed and
+``D = ones + sign``. The running minimum keeps two candidates ordered by SAD and
+then by vector, and the three largest differences travel with each of them.
+
+The MAP residuals of group ``n - 2`` are formed from the window in the last step
+and reduced to their largest difference per component. The QP of group ``n - 2``
+(``rc_bp_qp``, 3 cycles after the group) arrives in that step and is turned into
+the estimate terms of each component: ``h(c)``, a mask of the bits at and above
+``s(c)``, and the constant ``m + 6 - 3 s(c)``. A unit's estimate is then
+``3 lead + m + 6 - 3 s(c)``, with ``lead`` the leading one of ``D + h(c)``, or
+``max(5, m)`` when ``D + h(c)`` has no bit at or above ``s(c)``. This needs one
+adder and a priority encoder per unit and no shifter. ``Emap`` is registered in
+the cycle after the last step.
+
+In the next cycle both candidates are estimated with 2 and with 12 mode bits
+while their SADs are compared, and the better candidate's run flag picks its
+estimate against ``Emap``. Two flops (``won_q``, ``won_code_q``) carry the
+outcome of the previous group for the run rule and change only when a decision
+is stored. They need no clear at a line start, because group 0 has no allowed
+vector and never wins. The decision, the win and the vector, is stored in one
+of two slots by group parity. Group ``n`` arrives at least 6 cycles after group
 ``n - 2`` and reads its slot. ``use_bp`` is low without ``bp_en``, outside 4:4:4
 and for ``k < 2``. The loop decides the ``10 111`` repeat, because only groups
 coded in BP mode set the line's last vector.
@@ -184,7 +199,8 @@ answer (``rc_loop_qp``), beside the entry registers of the same group. Below
 it the loop drops ``use_bp``, restores the ``P = a`` flag of MAP, and a mux
 after the left select takes the last pixel of the previous group as the left
 neighbour, in place of the BP reference the front end selected. That mux is
-the only addition to the loop's first cycle.
+the only addition to the loop's first cycle. The same registered flag clears the
+predicted size of a BP group's units (``pse = 0``) beside the line-start clear.
 
 Index colour history
 ~~~~~~~~~~~~~~~~~~~~

@@ -235,8 +235,9 @@ the model's history search and update) and block prediction (``dv/unit/bp``,
 against the model's BP decision). The history and BP benches fail a run that
 never reached one of their listed cases (every index range, a hit at every QP,
 padded groups, two and three equal colours in a group; every vector from 3 to
-32, ties, equal BP and MAP costs, costs that meet at the bias, a win lost to
-the bias, a win held back for entry, first lines and gating).
+32, ties, a BP estimate equal to MAP's, a new vector held back by its mode
+bits, a run kept where a new vector would lose, a run ended by MAP, first lines
+and gating).
 
 Three scenarios are written for one internal case each. The ports do not
 show the case, so we confirmed the reach once on a copy of ``rtl/`` with a

@@ -25,13 +25,37 @@ module udc_pred_bp
   localparam int unsigned LumaW = InSampleW;
   localparam int unsigned SadW = SampleW + 3;
   localparam int unsigned TermW = SampleW + 2;
-  localparam int unsigned MarginW = SadW + 1;
-  localparam int unsigned BiasSteps = 16;  // luma quantization steps
+  localparam int unsigned RoundW = SampleW + 1;
+  localparam int unsigned UnitW = 7;  // estimated bits of one unit, up to 54
+  localparam int unsigned EstW = 8;  // estimated bits of a group, up to 140
+  localparam int unsigned MapModeBits = 2;  // flag and MAP prefix
+  localparam int unsigned NewModeBits = 12;  // flag, 10 110, vector and prefix
+  localparam int unsigned ChromaModeBits = 1;  // chroma prefix
+
+  // A largest difference D kept as the ones' complement of a difference and its sign, so that
+  // D = ones + sign. Comparing the pair orders by D, and an equal D either way gives the same D.
+  typedef struct packed {
+    logic [SampleW-1:0] ones;
+    logic               sign;
+  } largest_t;
 
   typedef struct packed {
     logic [SadW-1:0]      sad;
     logic [BpVectorW-1:0] code;
+  } rank_t;
+
+  typedef struct packed {
+    rank_t                  rank;
+    largest_t [NumComp-1:0] largest;
   } cost_t;
+
+  // Bit estimate terms of a component at the QP of the group
+  typedef struct packed {
+    logic [RoundW-1:0] half;        // h(c)
+    logic [RoundW-1:0] upper;       // bits at and above s(c)
+    logic [UnitW-1:0]  offset;      // bits of a nonzero unit less three times the leading one
+    logic [UnitW-1:0]  floor_bits;
+  } estimate_t;
 
   typedef struct packed {
     logic [SadW-1:0] sum;
@@ -45,7 +69,55 @@ module udc_pred_bp
 
   // Lower cost wins, and the lower vector on a tie.
   function automatic cost_t cost_min(input cost_t x, input cost_t y);
-    return (y < x) ? y : x;
+    return (y.rank < x.rank) ? y : x;
+  endfunction
+
+  // Three compares side by side and an AND-OR select, to keep one compare on the path
+  function automatic largest_t largest_of(input largest_t [GroupPix-1:0] diff);
+    logic first_ge_second;
+    logic first_ge_third;
+    logic second_ge_third;
+    logic pick_first;
+    logic pick_second;
+    logic pick_third;
+    first_ge_second = diff[0] >= diff[1];
+    first_ge_third = diff[0] >= diff[2];
+    second_ge_third = diff[1] >= diff[2];
+    pick_first = first_ge_second && first_ge_third;
+    pick_second = !first_ge_second && second_ge_third;
+    pick_third = !pick_first && !pick_second;
+    return (diff[0] & {$bits(
+        largest_t
+    ) {pick_first}}) | (diff[1] & {$bits(
+        largest_t
+    ) {pick_second}}) | (diff[2] & {$bits(
+        largest_t
+    ) {pick_third}});
+  endfunction
+
+  // Estimated unit bits, max(5, m + 3z), from the leading one of D + h without a shifter:
+  // z = lead - s + 2 whenever D + h reaches 2^s.
+  function automatic logic [UnitW-1:0] unit_bits(input largest_t largest, input estimate_t est);
+    logic [RoundW-1:0] rounded;
+    logic [ UnitW-1:0] triple;
+    rounded = RoundW'(largest.ones) + est.half + RoundW'(largest.sign);
+    triple  = '0;
+    for (int k = 0; k < RoundW; k++) begin
+      if (rounded[k] && ((rounded >> (k + 1)) == '0)) begin
+        triple = triple | UnitW'(3 * k);
+      end
+    end
+    return ((rounded & est.upper) != '0) ? triple + est.offset : est.floor_bits;
+  endfunction
+
+  function automatic estimate_t estimate_terms(input logic [ShiftW-1:0] shift,
+                                               input int unsigned mode_bits);
+    estimate_t est;
+    est.half = (shift == '0) ? '0 : RoundW'(1) << (shift - ShiftW'(1));
+    est.upper = {RoundW{1'b1}} << shift;
+    est.offset = UnitW'(mode_bits + 6) - UnitW'(3) * UnitW'(shift);
+    est.floor_bits = (mode_bits > MinUnitBits) ? UnitW'(mode_bits) : UnitW'(MinUnitBits);
+    return est;
   endfunction
 
   // 3:2 compressor whose carry word takes a spare bit at its bottom
@@ -91,6 +163,7 @@ module udc_pred_bp
   udc_pixel_t [  GroupPix-1:0] pix_q1;
   logic       [NumVectors-1:0] allowed_q1;
   logic                        first_line_q1;
+  logic                        ycbcr_q1;
   logic                        parity_q1;
 
   assign cfg_d1 = cfg_sets[ife_bp_group.tag.set_id];
@@ -109,6 +182,7 @@ module udc_pred_bp
       pix_q1        <= ife_bp_group.pix;
       allowed_q1    <= allowed_d1;
       first_line_q1 <= ife_bp_group.tag.first_line;
+      ycbcr_q1      <= cfg_d1.ycbcr;
       parity_q1     <= ife_bp_group.tag.group[0];
     end
   end
@@ -160,10 +234,12 @@ module udc_pred_bp
   // VECTOR COSTS
   // Slot m takes vector 5 + 3m - s at step s, so that pixel j always compares with
   // hist_q[4 + 3m - j] and the history needs no select.
-  logic [StepVectors-1:0]           step_allowed_d2;
-  logic [StepVectors-1:0][SadW-1:0] sum_d2;
-  logic [StepVectors-1:0]           step_allowed_q2;
-  logic [StepVectors-1:0][SadW-1:0] sum_q2;
+  logic     [StepVectors-1:0]                            step_allowed_d2;
+  logic     [StepVectors-1:0][   SadW-1:0]               sum_d2;
+  largest_t [StepVectors-1:0][NumComp-1:0][GroupPix-1:0] diff_d2;
+  logic     [StepVectors-1:0]                            step_allowed_q2;
+  logic     [StepVectors-1:0][   SadW-1:0]               sum_q2;
+  largest_t [StepVectors-1:0][NumComp-1:0][GroupPix-1:0] diff_q2;
 
   always_comb begin
     step_allowed_d2 = '0;
@@ -193,22 +269,29 @@ module udc_pred_bp
           sign[NumComp*j+c] = diff[DiffW-1];
           ones[NumComp*j+c] = diff[SampleW-1:0] ^ {SampleW{diff[DiffW-1]}};
         end
+        for (int c = 0; c < NumComp; c++) begin
+          diff_d2[m][c][j].ones = ones[NumComp*j+c];
+          diff_d2[m][c][j].sign = sign[NumComp*j+c];
+        end
       end
       sum_d2[m] = abs_sum(ones, sign);
     end
   end
 
+  // The differences are registered and reduced to their largest in the next cycle, which
+  // keeps the compares off the SAD path.
   always_ff @(posedge clk) begin
     if (step_q != '0) begin
       step_allowed_q2 <= step_allowed_d2;
       sum_q2          <= sum_d2;
+      diff_q2         <= diff_d2;
     end
   end
 
   // RUNNING MINIMUM
   // Steps interleave the vectors, so costs are ordered by cost and then by vector. Two
   // candidates are kept instead of one, which saves a comparator level per step, and the
-  // decision picks between them.
+  // decision picks between them. The largest differences ride along with each cost.
   localparam int unsigned Candidates = 2;
   localparam int unsigned TreeCosts = StepVectors + Candidates;
 
@@ -222,11 +305,14 @@ module udc_pred_bp
       cost_d3[k] = min_step_q[0] ? '1 : cand_q3[k];
     end
     for (int m = 0; m < StepVectors; m++) begin
-      cost_d3[Candidates+m].sad  = sum_q2[m] | {SadW{!step_allowed_q2[m]}};
-      cost_d3[Candidates+m].code = '0;
+      cost_d3[Candidates+m].rank.sad  = sum_q2[m] | {SadW{!step_allowed_q2[m]}};
+      cost_d3[Candidates+m].rank.code = '0;
+      for (int c = 0; c < NumComp; c++) begin
+        cost_d3[Candidates+m].largest[c] = largest_of(diff_q2[m][c]);
+      end
       for (int s = 0; s < GroupPix; s++) begin
         if (min_step_q[s]) begin
-          cost_d3[Candidates+m].code = BpVectorW'(GroupPix * m + GroupPix - 1 - s);
+          cost_d3[Candidates+m].rank.code = BpVectorW'(GroupPix * m + GroupPix - 1 - s);
         end
       end
     end
@@ -256,12 +342,11 @@ module udc_pred_bp
   // The window is registered as it arrives and used at the last step, when the left neighbour
   // x(i - 1) is hist_q[2]. For pixel j, b is window entry j + 2 and cc is entry j + 1. x - P is
   // x - a, x - b or x - b + cc - a, as in the loop, and fits 13 bits and a sign.
-  udc_pixel_t [      GroupPix:0]              window_q3;
-  logic       [GroupSamples-1:0][SampleW-1:0] map_ones_d4;
-  logic       [GroupSamples-1:0]              map_sign_d4;
-  logic       [GroupSamples-1:0][SampleW-1:0] map_ones_q4;
-  logic       [GroupSamples-1:0]              map_sign_q4;
-  logic                                       parity_q4;
+  udc_pixel_t [ GroupPix:0] window_q3;
+  largest_t   [NumComp-1:0] map_largest_d4;
+  largest_t   [NumComp-1:0] map_largest_q4;
+  logic                     any_allowed_q4;
+  logic                     parity_q4;
 
   always_ff @(posedge clk) begin
     if (lbuf_bp_above_valid) begin
@@ -270,8 +355,9 @@ module udc_pred_bp
   end
 
   always_comb begin
-    for (int j = 0; j < GroupPix; j++) begin
-      for (int c = 0; c < NumComp; c++) begin
+    for (int c = 0; c < NumComp; c++) begin
+      largest_t [GroupPix-1:0] diff;
+      for (int j = 0; j < GroupPix; j++) begin
         logic       [SampleW-1:0] x;
         logic       [SampleW-1:0] a;
         logic       [SampleW-1:0] b;
@@ -305,46 +391,67 @@ module udc_pred_bp
         end else begin
           resid = grad;
         end
-        map_sign_d4[NumComp*j+c] = resid[TermW-1];
-        map_ones_d4[NumComp*j+c] = resid[SampleW-1:0] ^ {SampleW{resid[TermW-1]}};
+        diff[j].sign = resid[TermW-1];
+        diff[j].ones = resid[SampleW-1:0] ^ {SampleW{resid[TermW-1]}};
       end
+      map_largest_d4[c] = largest_of(diff);
     end
   end
 
+  // A group at k = 0 has no allowed vector and never wins.
   always_ff @(posedge clk) begin
     if (step_q[GroupPix-1]) begin
-      map_ones_q4 <= map_ones_d4;
-      map_sign_q4 <= map_sign_d4;
-      parity_q4   <= parity_q1;
+      map_largest_q4 <= map_largest_d4;
+      any_allowed_q4 <= allowed_q1[0];
+      parity_q4      <= parity_q1;
     end
   end
 
-  // MAP MARGIN
-  // The QP of the group arrives two cycles after its request, before the last step.
-  logic [   SadW-1:0] bias_q4;
-  logic [MarginW-1:0] map_margin_q5;
+  // ESTIMATE TERMS
+  // The QP of the group arrives three cycles after it, before its last step, and its terms
+  // hold until the decision because the next group of the line is three cycles behind.
+  estimate_t [NumComp-1:0] map_est_d4;
+  estimate_t [NumComp-1:0] map_est_q4;
+  estimate_t               new_est_d4;
+  estimate_t               new_est_q4;
+
+  always_comb begin
+    for (int c = 0; c < NumComp; c++) begin
+      map_est_d4[c] = estimate_terms(udc_shift(rc_bp_qp, c, (c != 0) && !ycbcr_q1),
+                                     (c == 0) ? MapModeBits : ChromaModeBits);
+    end
+    new_est_d4 = estimate_terms(udc_shift(rc_bp_qp, 0, 1'b0), NewModeBits);
+  end
 
   always_ff @(posedge clk) begin
     if (rc_bp_qp_valid) begin
-      bias_q4 <= SadW'(BiasSteps) << (rc_bp_qp >> 1);
+      map_est_q4 <= map_est_d4;
+      new_est_q4 <= new_est_d4;
     end
   end
 
+  // MAP ESTIMATE
+  logic [EstW-1:0] map_bits_q5;
+
   always_ff @(posedge clk) begin
     if (min_step_q[GroupPix-1]) begin
-      map_margin_q5 <= MarginW'(abs_sum(map_ones_q4, map_sign_q4)) - MarginW'(bias_q4);
+      map_bits_q5 <= EstW'(unit_bits(map_largest_q4[0], map_est_q4[0])) +
+          EstW'(unit_bits(map_largest_q4[1], map_est_q4[1])) +
+          EstW'(unit_bits(map_largest_q4[2], map_est_q4[2]));
     end
   end
 
   // DECISION
-  logic                  done_q5;
-  cost_t                 best_d6;
-  logic                  won_d6;
-  logic                  enter_d6;
-  slot_t                 slot_write_d6;
-  logic                  won_q;
-  logic                  on_q;
-  logic  [BpVectorW-1:0] won_code_q;
+  // Both candidates are estimated before the better one is known, to keep the SAD compare
+  // off the estimate path.
+  logic                   done_q5;
+  logic                   pick_d6;
+  logic  [ BpVectorW-1:0] best_code_d6;
+  logic  [Candidates-1:0] cand_won_d6;
+  logic                   won_d6;
+  slot_t                  slot_write_d6;
+  logic                   won_q;
+  logic  [ BpVectorW-1:0] won_code_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,24 +461,36 @@ module udc_pred_bp
     end
   end
 
-  assign best_d6 = cost_min(cand_q3[0], cand_q3[1]);
-  assign won_d6 = !map_margin_q5[MarginW-1] && (best_d6.sad < map_margin_q5[SadW-1:0]);
+  // A run continues when the group before won with the same vector. Group 0 of every line
+  // has no vector and loses, which ends every run at the line start.
+  always_comb begin
+    for (int k = 0; k < Candidates; k++) begin
+      logic [EstW-1:0] chroma_bits;
+      logic [EstW-1:0] run_bits;
+      logic [EstW-1:0] new_bits;
+      logic            run;
+      chroma_bits = EstW'(unit_bits(cand_q3[k].largest[1], map_est_q4[1])) +
+          EstW'(unit_bits(cand_q3[k].largest[2], map_est_q4[2]));
+      run_bits = EstW'(unit_bits(cand_q3[k].largest[0], map_est_q4[0])) + chroma_bits;
+      new_bits = EstW'(unit_bits(cand_q3[k].largest[0], new_est_q4)) + chroma_bits;
+      run = won_q && (cand_q3[k].rank.code == won_code_q);
+      cand_won_d6[k] = run ? (run_bits <= map_bits_q5) : (new_bits <= map_bits_q5);
+    end
+  end
 
-  // BP is entered after two wins in a row with one vector and left at the first loss.
-  // Group 0 of every line has no vector and loses, which clears the state.
-  assign enter_d6 = won_d6 && won_q && (best_d6.code == won_code_q);
-  assign slot_write_d6.use_bp = won_d6 && (on_q || enter_d6);
-  assign slot_write_d6.code = best_d6.code;
+  assign pick_d6 = cand_q3[1].rank < cand_q3[0].rank;
+  assign best_code_d6 = pick_d6 ? cand_q3[1].rank.code : cand_q3[0].rank.code;
+  assign won_d6 = any_allowed_q4 && cand_won_d6[pick_d6];
+  assign slot_write_d6.use_bp = won_d6;
+  assign slot_write_d6.code = best_code_d6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       won_q      <= 1'b0;
-      on_q       <= 1'b0;
       won_code_q <= '0;
     end else if (done_q5) begin
       won_q      <= won_d6;
-      on_q       <= slot_write_d6.use_bp;
-      won_code_q <= best_d6.code;
+      won_code_q <= best_code_d6;
     end
   end
 

@@ -167,10 +167,11 @@ module udc_pred_loop
     end
   end
 
-  // size prediction restarts at every line
+  // Size prediction restarts at every line, and a BP unit is coded against a predicted size of 0.
   always_comb begin
     for (int c = 0; c < NumComp; c++) begin
-      pse_therm_d5[c] = front_loop_tag.line_first ? '0 : (ps_therm_q[c] & front_loop_mid_therm[c]);
+      pse_therm_d5[c] = (front_loop_tag.line_first || bp_use_d5) ? '0 :
+          (ps_therm_q[c] & front_loop_mid_therm[c]);
       pse_d5[c] = therm_count(pse_therm_d5[c]);
       step_mask_d5[c] = SampleW'(front_loop_shift_hot[c] - ShiftHotW'(1));
     end

@@ -19,7 +19,8 @@ module udc_pred_bp_chk
   localparam int unsigned MaxBpCode = BpMaxVector - BpMinVector;
   localparam int unsigned WindowLeft = 2;  // window entry of position i
   localparam int unsigned QpLatency = 1 + RcQpLatency;  // group to its QP
-  localparam int unsigned BiasSteps = 16;
+  localparam int unsigned RunModeBits = 2;  // flag and MAP prefix
+  localparam int unsigned NewModeBits = 12;  // flag, 10 110, vector and prefix
 
   // RESET SEEN
   // Flops start random, so no property is evaluated before the first reset. The initial
@@ -75,47 +76,92 @@ module udc_pred_bp_chk
     return (x > y) ? x - y : y - x;
   endfunction
 
-  // Whether the smallest SADbp of group k - 2 wins over SADmap, and its vector code
+  // Estimated residual size z of a largest difference at step s, as a positive quantized residual
+  function automatic int est_size(input int largest, input int shift);
+    int half;
+    int quant;
+    int size;
+    half  = (shift > 0) ? (1 << (shift - 1)) : 0;
+    quant = (largest + half) >> shift;
+    if (quant == 0) return 0;
+    size = 2;
+    while ((quant >> (size - 1)) != 0) size++;
+    return size;
+  endfunction
+
+  // E(D, m): three units of three residuals and a prefix bit, each padded to 5 bits
+  function automatic int est_bits(input int largest[NumComp], input int shift[NumComp],
+                                  input int mode_bits);
+    int total;
+    total = 0;
+    for (int c = 0; c < NumComp; c++) begin
+      int unit;
+      unit = ((c == 0) ? mode_bits : 1) + 3 * est_size(largest[c], shift[c]);
+      total += (unit < MinUnitBits) ? MinUnitBits : unit;
+    end
+    return total;
+  endfunction
+
+  // Outcome of group k - 2: its smallest-SAD vector and the two estimates, and whether it wins
+  // against MAP given the outcome of the group before it
   typedef struct packed {
     logic                 won;
     logic [BpVectorW-1:0] code;
   } outcome_t;
 
-  function automatic outcome_t reference_outcome(input int k, input logic first_line);
-    outcome_t outcome;
+  typedef struct {
+    logic allowed;
+    int   code;
+    int   run_bits;
+    int   new_bits;
+    int   map_bits;
+  } estimate_t;
+
+  function automatic estimate_t reference_estimate(input int k, input logic first_line,
+                                                   input logic ycbcr);
+    estimate_t est;
     int i2;
     int best_sad;
     int best_vector;
-    int map_sad;
-    int bias;
-    outcome = '0;
-    if (k < 2) return outcome;
+    int largest_bp[NumComp];
+    int largest_map[NumComp];
+    int shift[NumComp];
+    est = '{default: 0};
+    if (k < 2) return est;
     i2 = GroupPix * (k - 2);
     best_sad = -1;
     best_vector = 0;
+    largest_bp = '{default: 0};
     for (int v = BpMinVector; v <= BpMaxVector; v++) begin
       if (i2 - v >= 0) begin
         int sad;
+        int largest[NumComp];
         sad = 0;
+        largest = '{default: 0};
         for (int j = 0; j < GroupPix; j++) begin
           for (int c = 0; c < NumComp; c++) begin
-            sad += abs_diff(int'(source_q[i2+j][c]), int'(source_q[i2+j-v][c]));
+            int d;
+            d = abs_diff(int'(source_q[i2+j][c]), int'(source_q[i2+j-v][c]));
+            sad += d;
+            if (d > largest[c]) largest[c] = d;
           end
         end
         if (best_sad < 0 || sad < best_sad) begin
           best_sad = sad;
           best_vector = v;
+          largest_bp = largest;
         end
       end
     end
-    if (best_vector == 0) return outcome;
-    map_sad = 0;
+    if (best_vector == 0) return est;
+    largest_map = '{default: 0};
     for (int j = 0; j < GroupPix; j++) begin
       for (int c = 0; c < NumComp; c++) begin
         int a;
         int b;
         int cc;
         int pred;
+        int d;
         a = int'(source_q[i2-1][c]);
         b = int'(window_q[k-2][WindowLeft+j][c]);
         cc = int'(window_q[k-2][WindowLeft+j-1][c]);
@@ -123,31 +169,43 @@ module udc_pred_bp_chk
         if (pred < ((a < b) ? a : b)) pred = (a < b) ? a : b;
         if (pred > ((a < b) ? b : a)) pred = (a < b) ? b : a;
         if (first_line) pred = a;
-        map_sad += abs_diff(int'(source_q[i2+j][c]), pred);
+        d = abs_diff(int'(source_q[i2+j][c]), pred);
+        if (d > largest_map[c]) largest_map[c] = d;
       end
     end
-    bias = BiasSteps * (2 ** (int'(qp_q[k-2]) / 2));
-    outcome.won = best_sad + bias < map_sad;
-    outcome.code = BpVectorW'(best_vector - BpMinVector);
-    return outcome;
+    for (int c = 0; c < NumComp; c++) begin
+      int qp;
+      qp = int'(qp_q[k-2]);
+      shift[c] = (c == 0) ? qp / 2 : (qp + 1) / 2 + ((ycbcr) ? 0 : 1);
+    end
+    est.allowed = 1'b1;
+    est.code = best_vector - BpMinVector;
+    est.run_bits = est_bits(largest_bp, shift, RunModeBits);
+    est.new_bits = est_bits(largest_bp, shift, NewModeBits);
+    est.map_bits = est_bits(largest_map, shift, RunModeBits);
+    return est;
   endfunction
 
-  // Entry after two wins in a row with one vector, exit at the first loss, cleared at
-  // groups 0 and 1 of a line
+  // A run continues when the group before won with the same vector, and then pays no more
+  // mode bits than MAP.
+  estimate_t                estimate_d;
   outcome_t                 outcome_d;
-  logic                     ref_on_d;
+  logic                     run_d;
   udc_bp_dec_t              reference_d;
   udc_bp_dec_t              reference_q;
   logic                     considered_q;
   logic        [GroupW-1:0] group_q;
   outcome_t                 ref_last_q;
-  logic                     ref_on_q;
 
   always_comb begin
-    outcome_d = reference_outcome(int'(ife_bp_group.tag.group), ife_bp_group.tag.first_line);
-    ref_on_d = outcome_d.won && (ref_on_q || (ref_last_q.won && ref_last_q.code == outcome_d.code));
+    estimate_d =
+        reference_estimate(int'(ife_bp_group.tag.group), ife_bp_group.tag.first_line, in_cfg.ycbcr);
+    run_d = ref_last_q.won && int'(ref_last_q.code) == estimate_d.code;
+    outcome_d.code = BpVectorW'(estimate_d.code);
+    outcome_d.won = estimate_d.allowed &&
+        ((run_d ? estimate_d.run_bits : estimate_d.new_bits) <= estimate_d.map_bits);
     reference_d = '0;
-    if (ife_bp_group_valid && ref_on_d) begin
+    if (ife_bp_group_valid && outcome_d.won) begin
       reference_d.use_bp = 1'b1;
       reference_d.vector_code = outcome_d.code;
     end
@@ -156,10 +214,8 @@ module udc_pred_bp_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_last_q <= '0;
-      ref_on_q   <= 1'b0;
     end else if (ife_bp_group_valid) begin
       ref_last_q <= outcome_d;
-      ref_on_q   <= ref_on_d;
     end
   end
 

@@ -457,6 +457,15 @@ module udc_pred_chk
     pred_ec_group.prefix[2] <= pred_ec_group.width[2])
   else $error("prefix larger than the unit width");
 
+  // A BP unit is coded against a predicted size of 0, so its prefix is its width.
+  bp_prefix_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pred_ec_group_valid && pred_ec_group.mode == ModeBp |->
+    pred_ec_group.prefix[0] == pred_ec_group.width[0] &&
+    pred_ec_group.prefix[1] == pred_ec_group.width[1] &&
+    pred_ec_group.prefix[2] == pred_ec_group.width[2])
+  else $error("BP unit prefix differs from its width");
+
   tool_mode_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_ec_group_valid |->

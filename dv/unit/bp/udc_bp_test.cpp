@@ -108,6 +108,31 @@ struct Group {
 // The QP of a group arrives three cycles after the group, as from the rate controller.
 constexpr int kQpDelay = 3;
 
+// Luma step of the two-level lines
+constexpr int kBinaryStep = 16;
+
+// Mode bits in substream 0 of a running and of a new vector, as the estimate charges them
+constexpr int kRunModeBits = 2;
+constexpr int kNewModeBits = 12;
+
+// Estimated size z of a largest difference at step s, written from the rounding definition
+int estimate_size(int largest, int shift) {
+  const int half = shift > 0 ? 1 << (shift - 1) : 0;
+  const int quant = (largest + half) >> shift;
+  if (quant == 0) return 0;
+  int size = 1;
+  while ((quant >> size) != 0) ++size;
+  return size + 1;
+}
+
+int estimate_bits(const std::array<int, udc::kNumComp>& largest, const std::array<int, udc::kNumComp>& shift,
+                  int mode_bits) {
+  int total = 0;
+  for (int c = 0; c < udc::kNumComp; ++c)
+    total += std::max(5, (c == 0 ? mode_bits : 1) + 3 * estimate_size(largest[c], shift[c]));
+  return total;
+}
+
 class BpTest {
  public:
   BpTest(const Scenario& sc, const Args& args, Vudc_bp_tb* top, VerilatedContext* ctx)
@@ -121,7 +146,7 @@ class BpTest {
   std::vector<udc::Pixel> make_line(const udc::Format& fmt, int length, const udc::Picture& pic, int y);
   udc::Pixel random_colour(const udc::Format& fmt);
   int random_qp(int qp_max);
-  void count(const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on);
+  void count(const udc::Format& fmt, const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on);
   void drive_idle();
   void check_dec(uint64_t cycle, long index);
   void coverage();
@@ -139,10 +164,12 @@ class BpTest {
   long first_line_chosen_ = 0;
   long vector_ties_ = 0;
   long map_ties_ = 0;
-  long bias_ties_ = 0;
-  long biased_ = 0;
-  long held_ = 0;
+  long new_held_ = 0;
+  long run_kept_ = 0;
+  long run_lost_ = 0;
   long gated_ = 0;
+  bool last_won_ = false;  // recount of group n - 3
+  int last_vector_ = 0;
   int next_period_ = udc::kBpMinVector;
 };
 
@@ -172,11 +199,11 @@ std::vector<udc::Pixel> BpTest::make_line(const udc::Format& fmt, int length, co
       break;
     }
     case Lines::Binary: {
-      // luma levels one bias apart at QP 0, so that the decision meets its boundary
+      // two luma levels, so that estimates of BP and MAP often meet
       udc::Pixel low = random_colour(fmt);
-      low[0] = std::min(low[0], (1 << fmt.cbd[0]) - 1 - udc::bp_bias(0));
+      low[0] = std::min(low[0], (1 << fmt.cbd[0]) - 1 - kBinaryStep);
       udc::Pixel high = low;
-      high[0] += udc::bp_bias(0);
+      high[0] += kBinaryStep;
       int x = 0;
       while (x < length) {
         const int period = udc::kBpMinVector + static_cast<int>(rng_() % 8);
@@ -205,14 +232,14 @@ std::vector<udc::Pixel> BpTest::make_line(const udc::Format& fmt, int length, co
   return line;
 }
 
-// Mostly low QPs, under which BP can win against its bias, and now and then any QP
+// Mostly low QPs, under which the estimates see small differences, and now and then any QP
 int BpTest::random_qp(int qp_max) {
   if (rng_() % 4 == 0) return static_cast<int>(rng_() % (qp_max + 1));
   return static_cast<int>(rng_() % 5);
 }
 
-// Costs are recounted here for coverage only, the decision itself is the model's.
-void BpTest::count(const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on) {
+// Costs and estimates are recounted here for coverage only, the decision itself is the model's.
+void BpTest::count(const udc::Format& fmt, const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on) {
   if (!bp_on) {
     if (choice.use) ++gated_;
     return;
@@ -222,27 +249,44 @@ void BpTest::count(const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on)
     ++vector_count_[choice.vector];
     if (in.first_line) ++first_line_chosen_;
   }
-  if (in.k < 2) return;
+  if (in.k < 2) {
+    last_won_ = false;
+    return;
+  }
   const int i2 = udc::kGroupPix * (in.k - 2);
   int best = INT_MAX;
+  int best_v = 0;
   int at_best = 0;
+  std::array<int, udc::kNumComp> largest_bp{};
   for (int v = udc::kBpMinVector; v <= udc::kBpMaxVector && i2 - v >= 0; ++v) {
     int sad = 0;
-    for (int j = 0; j < udc::kGroupPix; ++j)
-      for (int c = 0; c < udc::kNumComp; ++c)
-        sad += std::abs(in.src[udc::kBpMaxVector + j][c] - in.src[udc::kBpMaxVector + j - v][c]);
+    std::array<int, udc::kNumComp> largest{};
+    for (int j = 0; j < udc::kGroupPix; ++j) {
+      for (int c = 0; c < udc::kNumComp; ++c) {
+        const int d = std::abs(in.src[udc::kBpMaxVector + j][c] - in.src[udc::kBpMaxVector + j - v][c]);
+        sad += d;
+        largest[c] = std::max(largest[c], d);
+      }
+    }
     if (sad < best) {
       best = sad;
+      best_v = v;
       at_best = 1;
+      largest_bp = largest;
     } else if (sad == best) {
       ++at_best;
     }
   }
-  if (at_best == 0) return;
+  if (at_best == 0) {
+    last_won_ = false;
+    return;
+  }
   if (choice.use && at_best > 1) ++vector_ties_;
-  int sad_map = 0;
-  for (int j = 0; j < udc::kGroupPix; ++j) {
-    for (int c = 0; c < udc::kNumComp; ++c) {
+  std::array<int, udc::kNumComp> largest_map{};
+  std::array<int, udc::kNumComp> shift{};
+  for (int c = 0; c < udc::kNumComp; ++c) {
+    shift[c] = udc::quant_shift(fmt, c, in.qp);
+    for (int j = 0; j < udc::kGroupPix; ++j) {
       const int a = in.src[udc::kBpMaxVector - 1][c];
       int pred = a;
       if (!in.first_line) {
@@ -250,14 +294,20 @@ void BpTest::count(const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on)
         const int cc = in.above[j][c];
         pred = std::clamp(a + b - cc, std::min(a, b), std::max(a, b));
       }
-      sad_map += std::abs(in.src[udc::kBpMaxVector + j][c] - pred);
+      largest_map[c] = std::max(largest_map[c], std::abs(in.src[udc::kBpMaxVector + j][c] - pred));
     }
   }
-  const int bias = udc::bp_bias(in.qp);
-  if (best == sad_map) ++map_ties_;
-  if (best + bias == sad_map) ++bias_ties_;
-  if (best < sad_map && best + bias >= sad_map) ++biased_;
-  if (best + bias < sad_map && !choice.use) ++held_;
+  const int map_bits = estimate_bits(largest_map, shift, kRunModeBits);
+  const int run_bits = estimate_bits(largest_bp, shift, kRunModeBits);
+  const int new_bits = estimate_bits(largest_bp, shift, kNewModeBits);
+  const bool run = last_won_ && last_vector_ == best_v;
+  const bool won = run ? run_bits <= map_bits : new_bits <= map_bits;
+  if ((run ? run_bits : new_bits) == map_bits) ++map_ties_;
+  if (!run && run_bits <= map_bits && new_bits > map_bits) ++new_held_;
+  if (run && won && new_bits > map_bits) ++run_kept_;
+  if (run && !won) ++run_lost_;
+  last_won_ = won;
+  last_vector_ = best_v;
 }
 
 void BpTest::code_slice(int set, int row, int rows, const udc::Picture& pic) {
@@ -313,7 +363,7 @@ void BpTest::code_slice(int set, int row, int rows, const udc::Picture& pic) {
       const udc::BpChoice choice = udc::bp_decide(in, state);
       g.use = choice.use && bp_on;
       g.vector = choice.vector;
-      count(in, choice, bp_on);
+      count(fmt, in, choice, bp_on);
       groups_.push_back(g);
     }
   }
@@ -382,11 +432,10 @@ void BpTest::coverage() {
     if (chosen_ == 0) missing.push_back("a BP decision");
     if (first_line_chosen_ == 0) missing.push_back("a BP decision on a first line");
     if (sc_.lines == Lines::Binary && vector_ties_ == 0) missing.push_back("equal costs of two vectors");
-    if (sc_.lines != Lines::Periodic && map_ties_ == 0) missing.push_back("SADbp equal to SADmap");
-    if ((sc_.lines == Lines::Binary || sc_.lines == Lines::Mixed) && bias_ties_ == 0)
-      missing.push_back("SADbp and bias equal to SADmap");
-    if (biased_ == 0) missing.push_back("a SADbp win lost to the bias");
-    if (held_ == 0) missing.push_back("a win held back for entry");
+    if (sc_.lines != Lines::Periodic && map_ties_ == 0) missing.push_back("a BP estimate equal to the MAP estimate");
+    if (new_held_ == 0) missing.push_back("a new vector held back by its mode bits");
+    if (run_kept_ == 0) missing.push_back("a run kept where a new vector would lose");
+    if (sc_.lines != Lines::Periodic && run_lost_ == 0) missing.push_back("a run ended by MAP");
   }
   if (gated_set && gated_ == 0) missing.push_back("decision held low by the set");
   if (missing.empty()) return;
@@ -494,8 +543,8 @@ int BpTest::run() {
 
   verdict_.note(std::to_string(total) + " groups, " + std::to_string(chosen_) + " BP, " +
                 std::to_string(vector_ties_) + " vector ties, " + std::to_string(map_ties_) + " ties with MAP, " +
-                std::to_string(bias_ties_) + " ties at the bias, " +
-                std::to_string(biased_) + " lost to the bias, " + std::to_string(held_) + " held for entry");
+                std::to_string(new_held_) + " new vectors held back, " + std::to_string(run_kept_) +
+                " runs kept, " + std::to_string(run_lost_) + " runs ended");
   return verdict_.finish();
 }
 
