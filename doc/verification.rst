@@ -57,17 +57,26 @@ The design's bytes are also compared with the model encoder's. The testbench
 measures input stall cycles, the cycle of every output beat, every group's
 departure against its deadline ``D`` and the PSNR of the model's decoding
 against the source (ffmpeg's psnr filter). For a set with BP enabled in 4:4:4
-it also prints the number of BP groups and the PSNR of the model encoder's own
-bits for the same set with BP off, decoded by the model. The design is built
+it also prints the number of BP groups, how many of them lie among the groups
+with a full search window (``k >= 13``, where group ``n - 2`` allows all 30
+vectors), the groups for which the model encoder chose BP below ``QPbp``, and
+the PSNR of the model encoder's own bits for the same set with BP off, decoded
+by the model. A run can state BP targets on its ``measure psnr`` line
+(``bp_gain``, ``bp_above``, ``bp_share``, ``bp_mean``, ``bp_loss``), and a
+missed target fails the test. The design is built
 with its bound checkers, assertions on and a random initial state. An
 assertion failure fails its test.
 
 Tests are the case files in ``dv/tests/cases`` plus random seeds and the
-unit tests. ``random_1`` to ``random_4`` draw 4:4:4 with the tools off, and
-``random_formats_1`` to ``random_formats_4`` also draw 4:2:2, 4:2:0 and ICH
-and BP in 4:4:4. ``dv/tests/known_issues.txt`` lists tests that are known to
-fail, with a reason. Such a test still runs and is reported, but does not fail the
-run.
+unit tests. ``random_1`` to ``random_4`` draw 4:4:4 and turn ICH and BP on
+in half of their sets, and ``random_formats_1`` to ``random_formats_4`` also
+draw 4:2:2, 4:2:0 and ICH and BP in 4:4:4. A frame under a set with BP in
+4:4:4 codes the periodic frame in half of the draws, so that BP groups meet
+the random rates, widths and link backpressure. Both draws come from a
+generator of their own, and the rest of a seed's draw is unchanged.
+``bp_reset_mid_traffic`` adds a reset under BP. ``dv/tests/known_issues.txt``
+lists tests that are known to fail, with a reason. Such a test still runs and
+is reported, but does not fail the run.
 
 Constant latency
 ~~~~~~~~~~~~~~~~
@@ -93,7 +102,8 @@ latency_sweep_420       4:2:0 content with the tools off
 ======================  =====================================================
 
 The ``periodic`` frame repeats a hashed pattern at horizontal periods of 5, 9,
-13 and 17 pixels, one per 256-pixel band, so that BP wins over MAP.
+13 and 17 pixels, one per 256-pixel band, and changes it at every second
+line, so that BP wins over MAP.
 ``timeline_sweep`` keeps the same measurement with the tools off.
 
 Each point of ``latency_sweep_qp`` must also hold the QP level it is named
@@ -106,10 +116,50 @@ prints its share.
 
 The sweep codes the periodic frame, whose groups code well below the rate at
 QP 0 at 8 bpp and 10 bpc, so the guard seldom lifts them. In the model's
-trace 9,158 of the 10,200 groups that take their QP from the table stay at
-QP 0 (89.8%), and all of them stay at QP 9 and at QPmax. The mixed frame,
+trace 9,233 of the 10,200 groups that take their QP from the table stay at
+QP 0 (90.5%), and all of them stay at QP 9 and at QPmax. The mixed frame,
 which the sweep used before, kept only 5% of its groups at QP 0 and 13% at
 QP 9, so those points did not hold their parameter.
+
+Block prediction
+~~~~~~~~~~~~~~~~
+
+``bp_periodic`` codes the ``periodic`` frame at 8 bpp and 10-bit RGB in four
+columns of 256, once with the history off and once with it on. With the
+history off BP must code more than half of the groups with a full search
+window and gain at least 3 dB over BP off. With the history on it must stay
+above BP off. ``corpus_8bpp`` checks that the mean of its RGB frames with BP on
+is at least the mean with BP off and that no frame loses more than 0.5 dB.
+``bp_reset_mid_traffic`` resets the block inside a frame that runs in BP and
+then codes BP frames from a new header.
+
+The figures below are the model's own bits, decoded by the model and scored
+by ffmpeg as ``dv/model/corpus_psnr.py`` does. The design's figures follow once
+the design implements the decision.
+
+==============  =======  =========  ==========  =========  ================
+Frame           History  BP on      BP off      BP groups  Full window
+==============  =======  =========  ==========  =========  ================
+periodic        off      36.57 dB   20.78 dB    9,456      8,575 of 9,344
+periodic        on       40.10 dB   30.77 dB    1,722      1,637 of 9,344
+text            off      19.60 dB   19.24 dB    329        301 of 9,344
+glyphs          off      12.46 dB   12.05 dB    1,010      882 of 9,344
+text            on       36.92 dB   36.53 dB    34         34 of 9,344
+glyphs          on       33.11 dB   32.16 dB    0          0 of 9,344
+grain           on       28.59 dB   28.77 dB    219        213 of 9,344
+RGB corpus      on       43.37 dB   43.28 dB    362        353 of 102,784
+mean
+==============  =======  =========  ==========  =========  ================
+
+Every other RGB frame of ``corpus_8bpp`` is within 0.06 dB of its BP-off
+figure, and ``testsrc2_yuv`` is unchanged.
+
+We kept ``QPbp``. On ``periodic`` the model encoder chose BP for 767 groups
+with the history off and 6,696 with it on whose own QP was below ``QPbp``, and
+coded them with MAP, so BP does switch itself off as the buffer drains. A
+model copy without the floor gained 0.16 dB with the history off and lost
+0.02 dB with it on, which does not pay for the larger ``maxSe`` that BP groups
+below ``QPbp`` would need.
 
 Start hold after a framing error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -235,8 +285,9 @@ the model's history search and update) and block prediction (``dv/unit/bp``,
 against the model's BP decision). The history and BP benches fail a run that
 never reached one of their listed cases (every index range, a hit at every QP,
 padded groups, two and three equal colours in a group; every vector from 3 to
-32, ties, equal BP and MAP costs, costs that meet at the bias, a win lost to
-the bias, a win held back for entry, first lines and gating).
+32, ties between vectors, equal BP and MAP estimates, a new vector lost to its
+mode bits, a run kept where a new vector would lose, a run broken by a changed
+vector, first lines and gating).
 
 Three scenarios are written for one internal case each. The ports do not
 show the case, so we confirmed the reach once on a copy of ``rtl/`` with a
@@ -877,7 +928,7 @@ expected output beats. The register values are packed with the register
 header, so they do not depend on the RTL. The frame is 128 x 8 pixels of
 8-bit RGB in four slice columns of 32, at 12 bpp with ICH and BP on, and is
 generated by the program. Its columns hold a gradient, noise, a repeating
-pattern and a flat colour, and the model codes them in 133 MAP, 24 BP, 116
+pattern and a flat colour, and the model codes them in 173 MAP, 6 BP, 94
 midpoint and 79 ICH groups.
 
 The testbench ``udc_gates_tb`` starts the netlist from X with no initial

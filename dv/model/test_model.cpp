@@ -463,6 +463,129 @@ void test_group_loop() {
              hist.colour[1] == udc::Pixel({4, 5, 6}));
 }
 
+// BLOCK PREDICTION DECISION
+// Decision input for group n at k of a line; above is the reconstructed line above
+udc::BpIn bp_input(const udc::Format& fmt, const std::vector<udc::Pixel>& line, const std::vector<udc::Pixel>& above,
+                   int k, int qp, bool first_line) {
+  udc::BpIn in;
+  in.k = k;
+  in.fmt = fmt;
+  in.qp = qp;
+  in.first_line = first_line;
+  const int i2 = udc::kGroupPix * (k - 2);
+  const int L = static_cast<int>(line.size());
+  for (int idx = 0; idx < udc::kBpMaxVector + udc::kGroupPix; ++idx) {
+    const int pos = i2 - udc::kBpMaxVector + idx;
+    if (pos >= 0) in.src[idx] = line[static_cast<size_t>(pos)];
+  }
+  for (int t = 0; t < udc::kGroupPix + 1; ++t) in.above[t] = above[static_cast<size_t>(std::clamp(i2 - 1 + t, 0, L - 1))];
+  for (int c = 0; c < udc::kNumComp; ++c) in.mid[c] = udc::midpoint(fmt, c);
+  return in;
+}
+
+void test_bp_decision() {
+  const udc::Config cfg = base_config(64, 1, 8, 1, 10, udc::kChroma444, false, 128);
+  const udc::Format fmt = udc::make_format(cfg);
+
+  // estimates: steps 7 and 8 at QP 14, none at QP 0
+  report("bp_estimate_exact", udc::bp_estimate(fmt, 14, {0, 0, 0}, 2) == 15 &&
+                                  udc::bp_estimate(fmt, 14, {0, 0, 0}, 12) == 22);
+  report("bp_estimate_rounding", udc::bp_estimate(fmt, 14, {63, 127, 0}, 2) == 15 &&
+                                     udc::bp_estimate(fmt, 14, {64, 128, 0}, 2) == 8 + 7 + 5 &&
+                                     udc::bp_estimate(fmt, 14, {200, 0, 0}, 2) == 11 + 5 + 5);
+  report("bp_estimate_qp0", udc::bp_estimate(fmt, 0, {1, 2047, 0}, 2) == 8 + 37 + 5);
+
+  // period 5 with large steps, line above flat, so MAP misses by about full scale
+  const std::array<int, 5> pattern = {0, 1023, 0, 1023, 500};
+  std::vector<udc::Pixel> line(64);
+  for (int p = 0; p < 64; ++p) {
+    const int v = pattern[static_cast<size_t>(p % 5)];
+    line[static_cast<size_t>(p)] = {v, 2 * v, 2047 - 2 * v};
+  }
+  const std::vector<udc::Pixel> flat(64, udc::Pixel{512, 1024, 1024});
+
+  // the same period at a tenth of the amplitude, and a line above that swings full scale
+  std::vector<udc::Pixel> small(64);
+  std::vector<udc::Pixel> wild(64);
+  for (int p = 0; p < 64; ++p) {
+    const int v = pattern[static_cast<size_t>(p % 5)] / 10;
+    small[static_cast<size_t>(p)] = {512 + v, 1024 + 2 * v, 1024 - 2 * v};
+    wild[static_cast<size_t>(p)] = p % 2 ? udc::Pixel{1023, 2047, 2047} : udc::Pixel{0, 0, 0};
+  }
+
+  // line start, then v = 3 only, then the exact vector 5 starts a run and keeps it
+  {
+    udc::BpState state;
+    state.won = true;
+    state.vector = 3;
+    bool ok = !udc::bp_decide(bp_input(fmt, line, flat, 2, 16, false), state).use && !state.won;
+    ok = ok && !udc::bp_decide(bp_input(fmt, line, flat, 3, 16, false), state).use;
+    int last = 0;
+    for (int k = 4; k < 21 && ok; ++k) {
+      udc::BpIn in = bp_input(fmt, line, flat, k, 16, false);
+      in.last_vector = last;
+      const udc::BpChoice ch = udc::bp_decide(in, state);
+      ok = ch.use && ch.vector == 5 && ch.repeat == (k > 4);
+      last = ch.vector;
+    }
+    report("bp_decide_run_from_line_start", ok);
+  }
+
+  // small steps: MAP's residuals quantize to 0 at QP 16, a new vector loses, a running one wins the tie
+  {
+    udc::BpState state;
+    const bool fresh = udc::bp_decide(bp_input(fmt, small, flat, 10, 16, false), state).use;
+    state.won = true;
+    state.vector = 5;
+    const bool running = udc::bp_decide(bp_input(fmt, small, flat, 10, 16, false), state).use;
+    state.won = true;
+    state.vector = 10;
+    const bool other = udc::bp_decide(bp_input(fmt, small, flat, 10, 16, false), state).use;
+    report("bp_decide_new_against_running", !fresh && running && !other);
+  }
+
+  // on a first line MAP predicts from the left neighbour and ignores the line above
+  {
+    udc::BpState state;
+    const bool below = udc::bp_decide(bp_input(fmt, small, wild, 10, 16, false), state).use;
+    state = udc::BpState{};
+    const bool first = udc::bp_decide(bp_input(fmt, small, wild, 10, 16, true), state).use;
+    report("bp_decide_first_line", below && !first);
+  }
+
+  // group n - 2 at QP 0: the vector still wins
+  {
+    udc::BpState state;
+    report("bp_decide_qp0", udc::bp_decide(bp_input(fmt, line, flat, 10, 0, false), state).use);
+  }
+
+  // the encoder codes a chosen group below QPbp with MAP and keeps the run
+  {
+    udc::Config pc = base_config(96, 1, 8, 1, 10, udc::kChroma444, false, 192);
+    pc.bp_en = true;
+    udc::Picture pic;
+    pic.resize(pc.pic_width, pc.pic_height);
+    for (int y = 0; y < pc.pic_height; ++y)
+      for (int x = 0; x < pc.pic_width; ++x)
+        for (int c = 0; c < udc::kNumComp; ++c) pic.at(x, y, c) = (pattern[static_cast<size_t>(x % 5)] * (c + 1)) % 1024;
+    const udc::EncodeResult enc = udc::encode(pc, pic);
+    long gated = 0;
+    long bp = 0;
+    bool gated_ok = true;
+    for (const udc::SliceResult& s : enc.slices)
+      for (const udc::GroupTrace& tr : s.groups) {
+        bp += tr.mode == udc::Mode::Bp;
+        if (!tr.bp_gated) continue;
+        ++gated;
+        gated_ok = gated_ok && tr.qp < udc::kBpMinQp && tr.mode != udc::Mode::Bp;
+      }
+    const udc::DecodeResult dec = udc::decode(enc.stream.data(), enc.stream.size());
+    report("bp_encode_periodic", enc.status == udc::Status::Ok && dec.ok && bp > 0 && gated_ok &&
+                                     udc::compare_decode(enc, dec).failures == 0,
+           "bp " + std::to_string(bp) + " gated " + std::to_string(gated));
+  }
+}
+
 // HEADER, PACKETS AND BEATS
 void test_framing() {
   udc::Config cfg = base_config(72, 2, 8, 2, 8, udc::kChroma444, true, 136);
@@ -537,7 +660,7 @@ void test_round_trips() {
       }
     }
   }
-  // Periodic pictures with the tools on, where BP pays for its bias, on seeds of their own
+  // Periodic pictures with the tools on, where BP pays for its mode bits, on seeds of their own
   unsigned periodic_seed = 1000;
   for (int bpc : {8, 10, 12}) {
     for (const bool ycbcr : {false, true}) {
@@ -688,6 +811,7 @@ int main() {
   test_rate_controller();
   test_mux();
   test_group_loop();
+  test_bp_decision();
   test_framing();
   test_round_trips();
   test_random_configs();

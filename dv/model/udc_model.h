@@ -25,7 +25,8 @@ constexpr int kBpMinVector = 3;
 constexpr int kBpMaxVector = 32;
 constexpr int kBpVectorBits = 5;
 constexpr int kBpReservedCode = 30;      // codes 30 and 31
-constexpr int kBpBiasSteps = 16;         // SADbp bias in luma steps of the group's QP
+constexpr int kBpNewModeBits = 12;       // flag, BP code, vector and prefix bit of a new BP run
+constexpr int kBpMapModeBits = 2;        // flag and mode bit of MAP, also charged to a running vector
 constexpr int kBpMinQp = 6;              // lowest QP of a BP group at every depth
 constexpr int kQpTableEntries = 16;
 constexpr int kNumThresholds = 15;
@@ -337,16 +338,17 @@ struct BpIn {
   std::array<Pixel, kGroupPix + 1> above{};                  // rec above at i2 - 1 .. i2 + 2, clamped
   Pixel mid{};
   int qp = 0;                                                // QP of group n - 2
+  Format fmt;                                                // steps of that QP
 };
 
-// Outcome of the last group of the line whose costs were compared, cleared at line start
+// Outcome of the previous decision of the line: group n - 3 won with this best vector
 struct BpState {
   bool won = false;
-  int vector = 0;  // smallest-cost vector of that group, when it won
-  bool on = false;
+  int vector = 0;
 };
 
-int bp_bias(int qp);
+// Estimated bits of group n - 2 from its largest difference per component
+int bp_estimate(const Format& fmt, int qp, const std::array<int, kNumComp>& largest, int mode_bits);
 BpChoice bp_decide(const BpIn& in, BpState& state, const Readings& read = Readings{});
 
 // STAGE: RATE CONTROLLER
@@ -445,6 +447,7 @@ struct GroupTrace {
   bool flat = false;
   Mode mode = Mode::Mid;
   BpChoice bp;
+  bool bp_gated = false;                      // BP chosen, coded without it below QPbp (encoder only)
   std::array<bool, kNumComp> present{};
   std::array<int, kNumComp> real{};          // real samples of each unit
   std::array<int, kNumComp> rsize{};

@@ -279,7 +279,7 @@ CheckReport check_encode(const Config& cfg, const EncodeResult& enc, const Pictu
         if (!tr.present[c]) continue;
         const int mw = mid_width(fmt, c, tr.qp);
         if (tr.mode == Mode::Map || tr.mode == Mode::Bp) {
-          const int pse = std::min(ps[c], mw);
+          const int pse = tr.mode == Mode::Bp ? 0 : std::min(ps[c], mw);
           expect(tr.width[c] == std::max(tr.rsize[c], pse) && tr.prefix[c] == tr.width[c] - pse && tr.width[c] <= mw,
                  at + "unit width or prefix breaks the size prediction");
           ps[c] = tr.rsize[c];

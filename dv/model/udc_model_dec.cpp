@@ -104,9 +104,9 @@ GroupOut parse_group(const Format& fmt, const Derived& drv, GroupIn& in, int las
     };
     if (drv.read.bp_vector_before_prefix) {
       read_vector();
-      luma_prefix = read_luma_prefix(s0, luma_limit, true);
+      luma_prefix = read_luma_prefix(s0, mw[0], true);
     } else {
-      luma_prefix = read_luma_prefix(s0, luma_limit, true);
+      luma_prefix = read_luma_prefix(s0, mw[0], true);
       read_vector();
     }
   }
@@ -128,7 +128,7 @@ GroupOut parse_group(const Format& fmt, const Derived& drv, GroupIn& in, int las
     switch (out.mode) {
       case Mode::Map:
       case Mode::Bp: {
-        const int pse = std::min(unit.ps, mw[c]);
+        const int pse = out.mode == Mode::Bp ? 0 : std::min(unit.ps, mw[c]);
         const int prefix = c == 0 ? luma_prefix : read_ones(r, mw[c] - pse);
         const int w = pse + prefix;
         if (w > mw[c]) throw DecodeError("unit width above the midpoint width");

@@ -36,6 +36,7 @@ BpIn make_bp_input(const Format& fmt, const std::vector<std::array<std::vector<i
                    const SliceContext& ctx, int L, int line, int k) {
   BpIn in;
   in.k = k;
+  in.fmt = fmt;
   in.first_line = line == 0;
   in.last_vector = ctx.last_bp();
   const int i2 = kGroupPix * k - 2 * kGroupPix;
@@ -101,11 +102,13 @@ SliceResult encode_slice(const Config& cfg, const Derived& drv, const CodedPictu
       in.flat = flatness(fmt, cfg.flat_threshold, in);
       RcDetail detail;
       in.qp = rc.request_qp(n, in.flat, &detail);
+      bool bp_gated = false;
       if (drv.bp_on) {
         BpIn bp_in = make_bp_input(fmt, src, ctx, cfg.slice_width, l, k);
         if (k >= 2) bp_in.qp = res.groups[n - 2].qp;
         in.bp = bp_decide(bp_in, bp_state, drv.read);
-        if (in.qp < kBpMinQp) in.bp = BpChoice{};
+        bp_gated = in.bp.use && in.qp < kBpMinQp;
+        if (bp_gated) in.bp = BpChoice{};
       }
 
       const GroupOut out = code_group(fmt, in);
@@ -122,6 +125,7 @@ SliceResult encode_slice(const Config& cfg, const Derived& drv, const CodedPictu
       tr.flat = in.flat;
       tr.mode = out.mode;
       tr.bp = out.bp;
+      tr.bp_gated = bp_gated;
       for (int c = 0; c < kNumComp; ++c) {
         tr.present[c] = in.unit[c].present;
         tr.real[c] = in.unit[c].real;

@@ -165,7 +165,7 @@ GroupOut code_group(const Format& fmt, const GroupIn& in) {
     }
     out.rsize[c] = rsize;
     if (rsize > mw[c]) allowed = false;
-    const int pse = std::min(unit.ps, mw[c]);
+    const int pse = in.bp.use ? 0 : std::min(unit.ps, mw[c]);
     out.width[c] = std::max(rsize, pse);
     out.prefix[c] = out.width[c] - pse;
 
@@ -249,7 +249,21 @@ GroupOut code_group(const Format& fmt, const GroupIn& in) {
 }
 
 // BLOCK PREDICTION DECISION
-int bp_bias(int qp) { return kBpBiasSteps << (qp >> 1); }
+int bp_estimate(const Format& fmt, int qp, const std::array<int, kNumComp>& largest, int mode_bits) {
+  int bits = 0;
+  for (int c = 0; c < kNumComp; ++c) {
+    const int s = quant_shift(fmt, c, qp);
+    const int h = s > 0 ? 1 << (s - 1) : 0;
+    const int u = (largest[c] + h) >> s;
+    int z = 0;
+    if (u > 0) {
+      z = 2;
+      for (int t = u; t > 1; t >>= 1) ++z;
+    }
+    bits += std::max(kMinUnitBits, (c == 0 ? mode_bits : 1) + kGroupPix * z);
+  }
+  return bits;
+}
 
 BpChoice bp_decide(const BpIn& in, BpState& state, const Readings& read) {
   BpChoice choice;
@@ -259,42 +273,51 @@ BpChoice bp_decide(const BpIn& in, BpState& state, const Readings& read) {
 
   int best_sad = INT_MAX;
   int best_v = 0;
+  std::array<int, kNumComp> best_largest{};
   for (int v = kBpMinVector; v <= kBpMaxVector && i2 - v >= 0; ++v) {
     int sad = 0;
-    for (int j = 0; j < kGroupPix; ++j)
-      for (int c = 0; c < kNumComp; ++c) sad += std::abs(in.src[here + j][c] - in.src[here + j - v][c]);
+    std::array<int, kNumComp> largest{};
+    for (int j = 0; j < kGroupPix; ++j) {
+      for (int c = 0; c < kNumComp; ++c) {
+        const int d = std::abs(in.src[here + j][c] - in.src[here + j - v][c]);
+        sad += d;
+        largest[c] = std::max(largest[c], d);
+      }
+    }
     if (sad < best_sad) {
       best_sad = sad;
       best_v = v;
+      best_largest = largest;
     }
   }
 
-  int sad_map = 0;
+  // group n - 2 at the line start has no vector and never wins
+  const bool run = state.won && best_v != 0 && best_v == state.vector;
+  state.won = false;
+  state.vector = 0;
+  if (best_v == 0) return choice;
+
+  std::array<int, kNumComp> map_largest{};
   for (int j = 0; j < kGroupPix; ++j) {
     const int left_pos = read.sadmap_group_left ? i2 - 1 : i2 + j - 1;
     for (int c = 0; c < kNumComp; ++c) {
-      int a;
-      if (left_pos >= 0)
-        a = in.src[here + left_pos - i2][c];
-      else
-        a = in.first_line ? in.mid[c] : in.above[1][c];
+      const int a = in.src[here + left_pos - i2][c];
       int pred = a;
       if (!in.first_line) {
         const int b = in.above[1 + j][c];
         const int cc = in.above[j][c];
         pred = std::clamp(a + b - cc, std::min(a, b), std::max(a, b));
       }
-      sad_map += std::abs(in.src[here + j][c] - pred);
+      map_largest[c] = std::max(map_largest[c], std::abs(in.src[here + j][c] - pred));
     }
   }
 
-  // BP is entered after two wins in a row with one vector and left at the first loss.
-  const bool won = best_v != 0 && best_sad + bp_bias(in.qp) < sad_map;
-  const bool enter = won && state.won && best_v == state.vector;
-  state.on = won && (state.on || enter);
-  state.won = won;
-  state.vector = won ? best_v : 0;
-  if (!state.on) return choice;
+  // A new vector pays for its mode field, a running one is charged as MAP.
+  const int map_bits = bp_estimate(in.fmt, in.qp, map_largest, kBpMapModeBits);
+  const int bp_bits = bp_estimate(in.fmt, in.qp, best_largest, run ? kBpMapModeBits : kBpNewModeBits);
+  if (bp_bits > map_bits) return choice;
+  state.won = true;
+  state.vector = best_v;
   choice.use = true;
   choice.vector = best_v;
   choice.repeat = best_v == in.last_vector;

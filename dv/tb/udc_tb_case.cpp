@@ -230,6 +230,11 @@ struct Parser {
         else if (w[i] == "first_groups") run().measure_first_groups = true;
         else if (w[i] == "joins") run().measure_joins = true;
         else if (w[i].rfind("target=", 0) == 0) run().psnr_target = std::stod(w[i].substr(7));
+        else if (w[i].rfind("bp_gain=", 0) == 0) run().bp_targets.gain = std::stod(w[i].substr(8));
+        else if (w[i] == "bp_above") run().bp_targets.above = true;
+        else if (w[i].rfind("bp_share=", 0) == 0) run().bp_targets.share = std::stod(w[i].substr(9));
+        else if (w[i] == "bp_mean") run().bp_targets.mean = true;
+        else if (w[i].rfind("bp_loss=", 0) == 0) run().bp_targets.loss = std::stod(w[i].substr(8));
         else throw std::runtime_error("unknown measurement " + w[i]);
       }
     } else if (cmd == "expect") {
@@ -388,10 +393,18 @@ CaseSpec read_case(const std::string& path, const std::vector<std::string>& corp
 }
 
 // RANDOM RUNS
+constexpr double kToolsShare = 0.5;     // sets of a plain random run with ICH and BP on
+constexpr double kPeriodicShare = 0.5;  // frames of a BP set that code the periodic frame
+
 RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, bool formats) {
   std::mt19937 rng(seed);
   auto pick = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
   auto chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
+
+  // The tools and the periodic frame are drawn from a generator of their own, so the
+  // geometry, rate, tables and stimulus of a seed stay what they were without them.
+  std::mt19937 tools_rng(seed ^ 0x9e3779b9u);
+  auto tools_chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(tools_rng) < p; };
 
   auto random_config = [&]() {
     for (;;) {
@@ -426,7 +439,14 @@ RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, 
       c.flat_threshold = pick(0, 8);
       c.first_line_offset = pick(-3, 3);
       udc::Derived drv;
-      if (udc::derive(c, drv) == udc::Status::Ok) return c;
+      if (udc::derive(c, drv) != udc::Status::Ok) continue;
+      if (!formats && tools_chance(kToolsShare)) {
+        udc::Config tools = c;
+        tools.ich_en = true;
+        tools.bp_en = true;
+        if (udc::derive(tools, drv) == udc::Status::Ok) return tools;
+      }
+      return c;
     }
   };
 
@@ -439,6 +459,9 @@ RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, 
     FrameSpec fs;
     fs.image = corpus_names.empty() ? "" : corpus_names[pick(0, static_cast<int>(corpus_names.size()) - 1)];
     fs.cfg = static_cast<int>(r.configs.size()) - 1;
+    const udc::Config& set = r.configs[static_cast<size_t>(fs.cfg)];
+    const bool periodic = std::find(corpus_names.begin(), corpus_names.end(), "periodic") != corpus_names.end();
+    if (set.bp_en && set.chroma == udc::kChroma444 && periodic && tools_chance(kPeriodicShare)) fs.image = "periodic";
     fs.commit_before = f == 0 || fs.cfg != r.frames.back().cfg;
     r.frames.push_back(fs);
   }

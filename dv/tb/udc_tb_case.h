@@ -43,6 +43,16 @@ struct Action {
   int cfg = 0;  // Commit: configuration to commit
 };
 
+// BP on against BP off, per frame and over a run's frames
+struct BpTargets {
+  double gain = -1;   // dB every frame gains at least, negative for none
+  bool above = false;  // every frame above its BP-off figure
+  double share = 0;   // BP groups over the groups with a full search window, per frame, above this
+  bool mean = false;  // mean with BP on at least the mean with BP off
+  double loss = -1;   // dB no frame falls below its BP-off figure by more, negative for none
+  bool any() const { return gain >= 0 || above || share > 0 || mean || loss >= 0; }
+};
+
 struct RunSpec {
   std::string label;
   std::vector<udc::Config> configs;
@@ -63,6 +73,7 @@ struct RunSpec {
   bool check_qp_level = false;    // a uniform QP table must set the QP it names
   bool watch_underflow = false;   // UNDERFLOW may rise, and its first cycle is recorded
   double psnr_target = 0;  // dB, 0 when the run has no target
+  BpTargets bp_targets;
   uint32_t irq_required = 0;
   uint32_t irq_allowed = 0;  // may be set beyond the defaults
   long expect_stall = -1;    // stall cycles the run must show

@@ -494,10 +494,23 @@ void check_output(const std::vector<ExpectedFrame>& expected, const std::vector<
 
         // BP on against BP off, the second from the model encoder and decoder
         fig.bp = e.cfg.bp_en && e.cfg.chroma == udc::kChroma444;
+        fig.targets = opt.bp_targets;
+        fig.run = opt.tag;
         if (ok && fig.bp) {
-          for (const udc::SliceResult& s : dec.slices)
-            for (const udc::GroupTrace& tr : s.groups)
-              if (tr.mode == udc::Mode::Bp) ++fig.bp_groups;
+          // group n - 2 of a group from 13 on allows every vector up to 32
+          const int full_from = (udc::kBpMaxVector + 3 * udc::kGroupPix - 1) / udc::kGroupPix;
+          for (const udc::SliceResult& s : dec.slices) {
+            for (const udc::GroupTrace& tr : s.groups) {
+              const bool bp = tr.mode == udc::Mode::Bp;
+              fig.bp_groups += bp;
+              if (tr.tag.group < full_from) continue;
+              ++fig.full_groups;
+              fig.bp_full_groups += bp;
+            }
+          }
+          const udc::EncodeResult enc_on = udc::encode(e.cfg, e.picture, opt.impl);
+          for (const udc::SliceResult& s : enc_on.slices)
+            for (const udc::GroupTrace& tr : s.groups) fig.bp_gated += tr.bp_gated;
           udc::Config off = e.cfg;
           off.bp_en = false;
           const udc::EncodeResult enc_off = udc::encode(off, e.picture, opt.impl);

@@ -24,6 +24,7 @@ struct CheckOptions {
   bool measure_latency = false;
   bool measure_psnr = false;
   double psnr_target = 0;
+  BpTargets bp_targets;
   int expect_fullness = 0;
   bool measure_first_groups = false;
   udc::ImplSupports impl;

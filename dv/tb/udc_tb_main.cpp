@@ -186,6 +186,56 @@ bool selfcheck(udc_tb::Corpus& corpus, const udc_tb::Settings& settings) {
   return ok;
 }
 
+// BP on against BP off: the targets a run's frames miss
+std::vector<std::string> bp_target_misses(const std::vector<udc_tb::PsnrFigure>& psnr) {
+  std::vector<std::string> missed;
+  struct Sums {
+    double on = 0;
+    double off = 0;
+    int frames = 0;
+    bool mean = false;
+    bool covered = true;  // every frame has a finite figure with BP on and off
+  };
+  std::map<std::string, Sums> runs;
+  for (const udc_tb::PsnrFigure& p : psnr) {
+    const std::string frame = "[" + p.run + "] " + p.image;
+    if (!p.bp) {
+      if (p.targets.any()) missed.push_back(frame + ": a BP target on a frame without BP");
+      continue;
+    }
+    const double gain = p.psnr - p.psnr_bp_off;
+    if (p.targets.gain >= 0 && !(gain >= p.targets.gain))
+      missed.push_back(frame + ": BP on " + fixed(gain, 2) + " dB against BP off, target at least " +
+                       fixed(p.targets.gain, 2));
+    if (p.targets.above && !(p.psnr > p.psnr_bp_off)) missed.push_back(frame + ": BP on not above BP off");
+    if (p.targets.share > 0 && !(p.bp_full_groups > p.targets.share * static_cast<double>(p.full_groups)))
+      missed.push_back(frame + ": " + std::to_string(p.bp_full_groups) + " BP groups of " +
+                       std::to_string(p.full_groups) + " with a full search window, target above " +
+                       fixed(100 * p.targets.share, 0) + "%");
+    if (p.targets.loss >= 0 && !(gain >= -p.targets.loss))
+      missed.push_back(frame + ": BP on " + fixed(-gain, 2) + " dB below BP off, limit " + fixed(p.targets.loss, 2));
+    Sums& sums = runs[p.run];
+    sums.mean = sums.mean || p.targets.mean;
+    if (std::isinf(p.psnr) || std::isinf(p.psnr_bp_off)) {
+      sums.covered = sums.covered && std::isinf(p.psnr) && std::isinf(p.psnr_bp_off);
+      continue;
+    }
+    sums.on += p.psnr;
+    sums.off += p.psnr_bp_off;
+    ++sums.frames;
+  }
+  for (const auto& kv : runs) {
+    const Sums& sums = kv.second;
+    if (!sums.mean) continue;
+    const double on = sums.frames ? sums.on / sums.frames : 0;
+    const double off = sums.frames ? sums.off / sums.frames : 0;
+    if (!sums.covered || on < off)
+      missed.push_back("[" + kv.first + "] mean with BP on " + fixed(on, 3) + " dB, BP off " + fixed(off, 3) + " dB" +
+                       (sums.covered ? "" : ", one figure lossless and the other not"));
+  }
+  return missed;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -306,6 +356,10 @@ int main(int argc, char** argv) {
     pass = false;
   }
 
+  const std::vector<std::string> missed = bp_target_misses(psnr);
+  const bool pass_before_targets = pass;
+  if (!missed.empty()) pass = false;
+
   std::ostringstream line;
   line << "RESULT " << name << " " << (pass ? "PASS" : "FAIL");
   if (spec.procedure.empty()) {
@@ -319,6 +373,8 @@ int main(int argc, char** argv) {
   }
   if (!timeline_failure.empty()) {
     line << " first: " << timeline_failure;
+  } else if (pass_before_targets && !missed.empty()) {
+    line << " first: BP target missed, " << missed.front();
   } else if (!pass) {
     for (const udc_tb::RunReport& r : reports)
       if (!r.failures.empty()) {
@@ -367,12 +423,16 @@ int main(int argc, char** argv) {
   std::map<std::string, Mean> means;
   for (const udc_tb::PsnrFigure& p : psnr) {
     const bool below = p.target > 0 && p.psnr < p.target;
-    const std::string bp_text = p.bp ? ", BP off " + fixed(p.psnr_bp_off, 2) + " dB (model bits), " +
-                                           std::to_string(p.bp_groups) + " BP groups"
-                                     : "";
+    std::string bp_text;
+    if (p.bp) {
+      bp_text = ", BP off " + fixed(p.psnr_bp_off, 2) + " dB (model bits), " + std::to_string(p.bp_groups) +
+                " BP groups, " + std::to_string(p.bp_full_groups) + " of " + std::to_string(p.full_groups) +
+                " with a full search window, " + std::to_string(p.bp_gated) + " chosen below QPbp (model)";
+    }
     std::printf("MEASURE %s psnr %s %s %d-bit %s bpp: %s dB%s%s\n", name.c_str(), p.image.c_str(), p.format.c_str(),
                 p.bpc, fixed(p.bpp16 / 16.0, 2).c_str(), fixed(p.psnr, 2).c_str(),
                 below ? (" (below " + fixed(p.target, 0) + ")").c_str() : "", bp_text.c_str());
+
     Mean& m = means[p.format + " " + std::to_string(p.bpc) + "-bit " + fixed(p.bpp16 / 16.0, 2) + " bpp"];
     ++m.frames;
     m.target = std::max(m.target, p.target);
@@ -398,5 +458,6 @@ int main(int argc, char** argv) {
                   name.c_str(), kv.first.c_str(), m.off_finite, m.frames,
                   m.off_finite ? fixed(m.off_sum / m.off_finite, 2).c_str() : "inf");
   }
+  for (const std::string& text : missed) std::printf("MEASURE %s BP target missed: %s\n", name.c_str(), text.c_str());
   return pass ? 0 : 1;
 }

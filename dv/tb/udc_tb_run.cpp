@@ -452,6 +452,7 @@ void Runner::finish() {
   opt.measure_latency = run_.check_latency || run_.measure_timeline;
   opt.measure_psnr = run_.measure_psnr;
   opt.psnr_target = run_.psnr_target;
+  opt.bp_targets = run_.bp_targets;
   opt.expect_fullness = run_.expect_fullness;
   opt.measure_first_groups = run_.measure_first_groups;
   opt.impl = settings_.impl;

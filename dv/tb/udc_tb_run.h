@@ -27,7 +27,12 @@ struct PsnrFigure {
   double psnr = 0;     // dB, infinity when lossless
   bool bp = false;     // BP enabled in 4:4:4
   long bp_groups = 0;  // BP groups in the decoded RTL bits
+  long full_groups = 0;     // groups whose group n - 2 allows all 30 vectors
+  long bp_full_groups = 0;  // BP groups among them
+  long bp_gated = 0;        // model encoder: BP chosen, coded without it below QPbp
   double psnr_bp_off = 0;  // dB, the model's bits for the same set with BP off
+  BpTargets targets;
+  std::string run;
 };
 
 struct RunReport {

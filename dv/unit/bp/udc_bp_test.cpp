@@ -108,6 +108,8 @@ struct Group {
 // The QP of a group arrives three cycles after the group, as from the rate controller.
 constexpr int kQpDelay = 3;
 
+constexpr int kBinaryStep = 16;  // luma step of binary lines
+
 class BpTest {
  public:
   BpTest(const Scenario& sc, const Args& args, Vudc_bp_tb* top, VerilatedContext* ctx)
@@ -121,7 +123,7 @@ class BpTest {
   std::vector<udc::Pixel> make_line(const udc::Format& fmt, int length, const udc::Picture& pic, int y);
   udc::Pixel random_colour(const udc::Format& fmt);
   int random_qp(int qp_max);
-  void count(const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on);
+  void count(const udc::BpIn& in, const udc::BpState& before, const udc::BpChoice& choice, bool bp_on);
   void drive_idle();
   void check_dec(uint64_t cycle, long index);
   void coverage();
@@ -138,10 +140,10 @@ class BpTest {
   long chosen_ = 0;
   long first_line_chosen_ = 0;
   long vector_ties_ = 0;
-  long map_ties_ = 0;
-  long bias_ties_ = 0;
-  long biased_ = 0;
-  long held_ = 0;
+  long estimate_ties_ = 0;
+  long new_lost_ = 0;
+  long run_kept_ = 0;
+  long run_broken_ = 0;
   long gated_ = 0;
   int next_period_ = udc::kBpMinVector;
 };
@@ -172,11 +174,11 @@ std::vector<udc::Pixel> BpTest::make_line(const udc::Format& fmt, int length, co
       break;
     }
     case Lines::Binary: {
-      // luma levels one bias apart at QP 0, so that the decision meets its boundary
+      // two luma levels, so that BP and MAP often estimate the same size
       udc::Pixel low = random_colour(fmt);
-      low[0] = std::min(low[0], (1 << fmt.cbd[0]) - 1 - udc::bp_bias(0));
+      low[0] = std::min(low[0], (1 << fmt.cbd[0]) - 1 - kBinaryStep);
       udc::Pixel high = low;
-      high[0] += udc::bp_bias(0);
+      high[0] += kBinaryStep;
       int x = 0;
       while (x < length) {
         const int period = udc::kBpMinVector + static_cast<int>(rng_() % 8);
@@ -205,14 +207,14 @@ std::vector<udc::Pixel> BpTest::make_line(const udc::Format& fmt, int length, co
   return line;
 }
 
-// Mostly low QPs, under which BP can win against its bias, and now and then any QP
+// Mostly low QPs, where the estimates keep the most bits, and now and then any QP
 int BpTest::random_qp(int qp_max) {
   if (rng_() % 4 == 0) return static_cast<int>(rng_() % (qp_max + 1));
   return static_cast<int>(rng_() % 5);
 }
 
 // Costs are recounted here for coverage only, the decision itself is the model's.
-void BpTest::count(const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on) {
+void BpTest::count(const udc::BpIn& in, const udc::BpState& before, const udc::BpChoice& choice, bool bp_on) {
   if (!bp_on) {
     if (choice.use) ++gated_;
     return;
@@ -225,14 +227,23 @@ void BpTest::count(const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on)
   if (in.k < 2) return;
   const int i2 = udc::kGroupPix * (in.k - 2);
   int best = INT_MAX;
+  int best_v = 0;
   int at_best = 0;
+  std::array<int, udc::kNumComp> best_largest{};
   for (int v = udc::kBpMinVector; v <= udc::kBpMaxVector && i2 - v >= 0; ++v) {
     int sad = 0;
-    for (int j = 0; j < udc::kGroupPix; ++j)
-      for (int c = 0; c < udc::kNumComp; ++c)
-        sad += std::abs(in.src[udc::kBpMaxVector + j][c] - in.src[udc::kBpMaxVector + j - v][c]);
+    std::array<int, udc::kNumComp> largest{};
+    for (int j = 0; j < udc::kGroupPix; ++j) {
+      for (int c = 0; c < udc::kNumComp; ++c) {
+        const int d = std::abs(in.src[udc::kBpMaxVector + j][c] - in.src[udc::kBpMaxVector + j - v][c]);
+        sad += d;
+        largest[c] = std::max(largest[c], d);
+      }
+    }
     if (sad < best) {
       best = sad;
+      best_v = v;
+      best_largest = largest;
       at_best = 1;
     } else if (sad == best) {
       ++at_best;
@@ -240,7 +251,7 @@ void BpTest::count(const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on)
   }
   if (at_best == 0) return;
   if (choice.use && at_best > 1) ++vector_ties_;
-  int sad_map = 0;
+  std::array<int, udc::kNumComp> map_largest{};
   for (int j = 0; j < udc::kGroupPix; ++j) {
     for (int c = 0; c < udc::kNumComp; ++c) {
       const int a = in.src[udc::kBpMaxVector - 1][c];
@@ -250,14 +261,17 @@ void BpTest::count(const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on)
         const int cc = in.above[j][c];
         pred = std::clamp(a + b - cc, std::min(a, b), std::max(a, b));
       }
-      sad_map += std::abs(in.src[udc::kBpMaxVector + j][c] - pred);
+      map_largest[c] = std::max(map_largest[c], std::abs(in.src[udc::kBpMaxVector + j][c] - pred));
     }
   }
-  const int bias = udc::bp_bias(in.qp);
-  if (best == sad_map) ++map_ties_;
-  if (best + bias == sad_map) ++bias_ties_;
-  if (best < sad_map && best + bias >= sad_map) ++biased_;
-  if (best + bias < sad_map && !choice.use) ++held_;
+  const int map_bits = udc::bp_estimate(in.fmt, in.qp, map_largest, udc::kBpMapModeBits);
+  const int run_bits = udc::bp_estimate(in.fmt, in.qp, best_largest, udc::kBpMapModeBits);
+  const int new_bits = udc::bp_estimate(in.fmt, in.qp, best_largest, udc::kBpNewModeBits);
+  const bool run = before.won && before.vector == best_v;
+  if ((run ? run_bits : new_bits) == map_bits) ++estimate_ties_;
+  if (!run && run_bits <= map_bits && new_bits > map_bits) ++new_lost_;
+  if (run && new_bits > map_bits && choice.use) ++run_kept_;
+  if (before.won && before.vector != best_v) ++run_broken_;
 }
 
 void BpTest::code_slice(int set, int row, int rows, const udc::Picture& pic) {
@@ -310,10 +324,12 @@ void BpTest::code_slice(int set, int row, int rows, const udc::Picture& pic) {
         for (int t = 0; t < udc::kGroupPix + 1; ++t) in.above[t] = above_line[std::clamp(i2 - 1 + t, 0, L - 1)];
       for (int c = 0; c < udc::kNumComp; ++c) in.mid[c] = udc::midpoint(fmt, c);
       if (k >= 2) in.qp = line_qp[k - 2];
+      in.fmt = fmt;
+      const udc::BpState before = state;
       const udc::BpChoice choice = udc::bp_decide(in, state);
       g.use = choice.use && bp_on;
       g.vector = choice.vector;
-      count(in, choice, bp_on);
+      count(in, before, choice, bp_on);
       groups_.push_back(g);
     }
   }
@@ -382,11 +398,10 @@ void BpTest::coverage() {
     if (chosen_ == 0) missing.push_back("a BP decision");
     if (first_line_chosen_ == 0) missing.push_back("a BP decision on a first line");
     if (sc_.lines == Lines::Binary && vector_ties_ == 0) missing.push_back("equal costs of two vectors");
-    if (sc_.lines != Lines::Periodic && map_ties_ == 0) missing.push_back("SADbp equal to SADmap");
-    if ((sc_.lines == Lines::Binary || sc_.lines == Lines::Mixed) && bias_ties_ == 0)
-      missing.push_back("SADbp and bias equal to SADmap");
-    if (biased_ == 0) missing.push_back("a SADbp win lost to the bias");
-    if (held_ == 0) missing.push_back("a win held back for entry");
+    if (sc_.lines != Lines::Periodic && estimate_ties_ == 0) missing.push_back("BP and MAP estimates equal");
+    if (new_lost_ == 0) missing.push_back("a new vector lost to its mode bits");
+    if (run_kept_ == 0) missing.push_back("a run kept where a new vector would lose");
+    if (run_broken_ == 0) missing.push_back("a run broken by a changed vector");
   }
   if (gated_set && gated_ == 0) missing.push_back("decision held low by the set");
   if (missing.empty()) return;
@@ -493,9 +508,9 @@ int BpTest::run() {
   if (!verdict_.failed()) coverage();
 
   verdict_.note(std::to_string(total) + " groups, " + std::to_string(chosen_) + " BP, " +
-                std::to_string(vector_ties_) + " vector ties, " + std::to_string(map_ties_) + " ties with MAP, " +
-                std::to_string(bias_ties_) + " ties at the bias, " +
-                std::to_string(biased_) + " lost to the bias, " + std::to_string(held_) + " held for entry");
+                std::to_string(vector_ties_) + " vector ties, " + std::to_string(estimate_ties_) +
+                " estimate ties, " + std::to_string(new_lost_) + " new vectors lost to the mode bits, " +
+                std::to_string(run_kept_) + " runs kept, " + std::to_string(run_broken_) + " runs broken");
   return verdict_.finish();
 }
 

@@ -199,6 +199,7 @@ udc::BpIn bp_input(const udc::Format& fmt, const udc::CodedPicture& coded, const
                    int line, int k) {
   udc::BpIn in;
   in.k = k;
+  in.fmt = fmt;
   in.first_line = line == 0;
   in.last_vector = ctx.last_bp();
   const int i2 = udc::kGroupPix * (k - 2);
