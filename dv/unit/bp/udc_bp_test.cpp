@@ -108,30 +108,7 @@ struct Group {
 // The QP of a group arrives three cycles after the group, as from the rate controller.
 constexpr int kQpDelay = 3;
 
-// Luma step of the two-level lines
-constexpr int kBinaryStep = 16;
-
-// Mode bits in substream 0 of a running and of a new vector, as the estimate charges them
-constexpr int kRunModeBits = 2;
-constexpr int kNewModeBits = 12;
-
-// Estimated size z of a largest difference at step s, written from the rounding definition
-int estimate_size(int largest, int shift) {
-  const int half = shift > 0 ? 1 << (shift - 1) : 0;
-  const int quant = (largest + half) >> shift;
-  if (quant == 0) return 0;
-  int size = 1;
-  while ((quant >> size) != 0) ++size;
-  return size + 1;
-}
-
-int estimate_bits(const std::array<int, udc::kNumComp>& largest, const std::array<int, udc::kNumComp>& shift,
-                  int mode_bits) {
-  int total = 0;
-  for (int c = 0; c < udc::kNumComp; ++c)
-    total += std::max(5, (c == 0 ? mode_bits : 1) + 3 * estimate_size(largest[c], shift[c]));
-  return total;
-}
+constexpr int kBinaryStep = 16;  // luma step of binary lines
 
 class BpTest {
  public:
@@ -146,7 +123,7 @@ class BpTest {
   std::vector<udc::Pixel> make_line(const udc::Format& fmt, int length, const udc::Picture& pic, int y);
   udc::Pixel random_colour(const udc::Format& fmt);
   int random_qp(int qp_max);
-  void count(const udc::Format& fmt, const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on);
+  void count(const udc::BpIn& in, const udc::BpState& before, const udc::BpChoice& choice, bool bp_on);
   void drive_idle();
   void check_dec(uint64_t cycle, long index);
   void coverage();
@@ -163,13 +140,11 @@ class BpTest {
   long chosen_ = 0;
   long first_line_chosen_ = 0;
   long vector_ties_ = 0;
-  long map_ties_ = 0;
-  long new_held_ = 0;
+  long estimate_ties_ = 0;
+  long new_lost_ = 0;
   long run_kept_ = 0;
-  long run_lost_ = 0;
+  long run_broken_ = 0;
   long gated_ = 0;
-  bool last_won_ = false;  // recount of group n - 3
-  int last_vector_ = 0;
   int next_period_ = udc::kBpMinVector;
 };
 
@@ -199,7 +174,7 @@ std::vector<udc::Pixel> BpTest::make_line(const udc::Format& fmt, int length, co
       break;
     }
     case Lines::Binary: {
-      // two luma levels, so that estimates of BP and MAP often meet
+      // two luma levels, so that BP and MAP often estimate the same size
       udc::Pixel low = random_colour(fmt);
       low[0] = std::min(low[0], (1 << fmt.cbd[0]) - 1 - kBinaryStep);
       udc::Pixel high = low;
@@ -232,14 +207,14 @@ std::vector<udc::Pixel> BpTest::make_line(const udc::Format& fmt, int length, co
   return line;
 }
 
-// Mostly low QPs, under which the estimates see small differences, and now and then any QP
+// Mostly low QPs, where the estimates keep the most bits, and now and then any QP
 int BpTest::random_qp(int qp_max) {
   if (rng_() % 4 == 0) return static_cast<int>(rng_() % (qp_max + 1));
   return static_cast<int>(rng_() % 5);
 }
 
-// Costs and estimates are recounted here for coverage only, the decision itself is the model's.
-void BpTest::count(const udc::Format& fmt, const udc::BpIn& in, const udc::BpChoice& choice, bool bp_on) {
+// Costs are recounted here for coverage only, the decision itself is the model's.
+void BpTest::count(const udc::BpIn& in, const udc::BpState& before, const udc::BpChoice& choice, bool bp_on) {
   if (!bp_on) {
     if (choice.use) ++gated_;
     return;
@@ -249,15 +224,12 @@ void BpTest::count(const udc::Format& fmt, const udc::BpIn& in, const udc::BpCho
     ++vector_count_[choice.vector];
     if (in.first_line) ++first_line_chosen_;
   }
-  if (in.k < 2) {
-    last_won_ = false;
-    return;
-  }
+  if (in.k < 2) return;
   const int i2 = udc::kGroupPix * (in.k - 2);
   int best = INT_MAX;
   int best_v = 0;
   int at_best = 0;
-  std::array<int, udc::kNumComp> largest_bp{};
+  std::array<int, udc::kNumComp> best_largest{};
   for (int v = udc::kBpMinVector; v <= udc::kBpMaxVector && i2 - v >= 0; ++v) {
     int sad = 0;
     std::array<int, udc::kNumComp> largest{};
@@ -271,22 +243,17 @@ void BpTest::count(const udc::Format& fmt, const udc::BpIn& in, const udc::BpCho
     if (sad < best) {
       best = sad;
       best_v = v;
+      best_largest = largest;
       at_best = 1;
-      largest_bp = largest;
     } else if (sad == best) {
       ++at_best;
     }
   }
-  if (at_best == 0) {
-    last_won_ = false;
-    return;
-  }
+  if (at_best == 0) return;
   if (choice.use && at_best > 1) ++vector_ties_;
-  std::array<int, udc::kNumComp> largest_map{};
-  std::array<int, udc::kNumComp> shift{};
-  for (int c = 0; c < udc::kNumComp; ++c) {
-    shift[c] = udc::quant_shift(fmt, c, in.qp);
-    for (int j = 0; j < udc::kGroupPix; ++j) {
+  std::array<int, udc::kNumComp> map_largest{};
+  for (int j = 0; j < udc::kGroupPix; ++j) {
+    for (int c = 0; c < udc::kNumComp; ++c) {
       const int a = in.src[udc::kBpMaxVector - 1][c];
       int pred = a;
       if (!in.first_line) {
@@ -294,20 +261,17 @@ void BpTest::count(const udc::Format& fmt, const udc::BpIn& in, const udc::BpCho
         const int cc = in.above[j][c];
         pred = std::clamp(a + b - cc, std::min(a, b), std::max(a, b));
       }
-      largest_map[c] = std::max(largest_map[c], std::abs(in.src[udc::kBpMaxVector + j][c] - pred));
+      map_largest[c] = std::max(map_largest[c], std::abs(in.src[udc::kBpMaxVector + j][c] - pred));
     }
   }
-  const int map_bits = estimate_bits(largest_map, shift, kRunModeBits);
-  const int run_bits = estimate_bits(largest_bp, shift, kRunModeBits);
-  const int new_bits = estimate_bits(largest_bp, shift, kNewModeBits);
-  const bool run = last_won_ && last_vector_ == best_v;
-  const bool won = run ? run_bits <= map_bits : new_bits <= map_bits;
-  if ((run ? run_bits : new_bits) == map_bits) ++map_ties_;
-  if (!run && run_bits <= map_bits && new_bits > map_bits) ++new_held_;
-  if (run && won && new_bits > map_bits) ++run_kept_;
-  if (run && !won) ++run_lost_;
-  last_won_ = won;
-  last_vector_ = best_v;
+  const int map_bits = udc::bp_estimate(in.fmt, in.qp, map_largest, udc::kBpMapModeBits);
+  const int run_bits = udc::bp_estimate(in.fmt, in.qp, best_largest, udc::kBpMapModeBits);
+  const int new_bits = udc::bp_estimate(in.fmt, in.qp, best_largest, udc::kBpNewModeBits);
+  const bool run = before.won && before.vector == best_v;
+  if ((run ? run_bits : new_bits) == map_bits) ++estimate_ties_;
+  if (!run && run_bits <= map_bits && new_bits > map_bits) ++new_lost_;
+  if (run && new_bits > map_bits && choice.use) ++run_kept_;
+  if (before.won && before.vector != best_v) ++run_broken_;
 }
 
 void BpTest::code_slice(int set, int row, int rows, const udc::Picture& pic) {
@@ -360,10 +324,12 @@ void BpTest::code_slice(int set, int row, int rows, const udc::Picture& pic) {
         for (int t = 0; t < udc::kGroupPix + 1; ++t) in.above[t] = above_line[std::clamp(i2 - 1 + t, 0, L - 1)];
       for (int c = 0; c < udc::kNumComp; ++c) in.mid[c] = udc::midpoint(fmt, c);
       if (k >= 2) in.qp = line_qp[k - 2];
+      in.fmt = fmt;
+      const udc::BpState before = state;
       const udc::BpChoice choice = udc::bp_decide(in, state);
       g.use = choice.use && bp_on;
       g.vector = choice.vector;
-      count(fmt, in, choice, bp_on);
+      count(in, before, choice, bp_on);
       groups_.push_back(g);
     }
   }
@@ -432,10 +398,10 @@ void BpTest::coverage() {
     if (chosen_ == 0) missing.push_back("a BP decision");
     if (first_line_chosen_ == 0) missing.push_back("a BP decision on a first line");
     if (sc_.lines == Lines::Binary && vector_ties_ == 0) missing.push_back("equal costs of two vectors");
-    if (sc_.lines != Lines::Periodic && map_ties_ == 0) missing.push_back("a BP estimate equal to the MAP estimate");
-    if (new_held_ == 0) missing.push_back("a new vector held back by its mode bits");
+    if (sc_.lines != Lines::Periodic && estimate_ties_ == 0) missing.push_back("BP and MAP estimates equal");
+    if (new_lost_ == 0) missing.push_back("a new vector lost to its mode bits");
     if (run_kept_ == 0) missing.push_back("a run kept where a new vector would lose");
-    if (sc_.lines != Lines::Periodic && run_lost_ == 0) missing.push_back("a run ended by MAP");
+    if (run_broken_ == 0) missing.push_back("a run broken by a changed vector");
   }
   if (gated_set && gated_ == 0) missing.push_back("decision held low by the set");
   if (missing.empty()) return;
@@ -542,9 +508,9 @@ int BpTest::run() {
   if (!verdict_.failed()) coverage();
 
   verdict_.note(std::to_string(total) + " groups, " + std::to_string(chosen_) + " BP, " +
-                std::to_string(vector_ties_) + " vector ties, " + std::to_string(map_ties_) + " ties with MAP, " +
-                std::to_string(new_held_) + " new vectors held back, " + std::to_string(run_kept_) +
-                " runs kept, " + std::to_string(run_lost_) + " runs ended");
+                std::to_string(vector_ties_) + " vector ties, " + std::to_string(estimate_ties_) +
+                " estimate ties, " + std::to_string(new_lost_) + " new vectors lost to the mode bits, " +
+                std::to_string(run_kept_) + " runs kept, " + std::to_string(run_broken_) + " runs broken");
   return verdict_.finish();
 }
 
