@@ -72,27 +72,24 @@ module udc_pred_bp
     return (y.rank < x.rank) ? y : x;
   endfunction
 
-  // Three compares side by side and an AND-OR select, to keep one compare on the path
+  // largest of three, by three compares side by side and an AND-OR select
   function automatic largest_t largest_of(input largest_t [GroupPix-1:0] diff);
-    logic first_ge_second;
-    logic first_ge_third;
-    logic second_ge_third;
-    logic pick_first;
-    logic pick_second;
-    logic pick_third;
+    logic                    first_ge_second;
+    logic                    first_ge_third;
+    logic                    second_ge_third;
+    logic     [GroupPix-1:0] pick;
+    largest_t                largest;
     first_ge_second = diff[0] >= diff[1];
     first_ge_third = diff[0] >= diff[2];
     second_ge_third = diff[1] >= diff[2];
-    pick_first = first_ge_second && first_ge_third;
-    pick_second = !first_ge_second && second_ge_third;
-    pick_third = !pick_first && !pick_second;
-    return (diff[0] & {$bits(
-        largest_t
-    ) {pick_first}}) | (diff[1] & {$bits(
-        largest_t
-    ) {pick_second}}) | (diff[2] & {$bits(
-        largest_t
-    ) {pick_third}});
+    pick[0] = first_ge_second && first_ge_third;
+    pick[1] = !first_ge_second && second_ge_third;
+    pick[2] = !pick[0] && !pick[1];
+    largest = '0;
+    for (int j = 0; j < GroupPix; j++) begin
+      largest = largest | (pick[j] ? diff[j] : '0);
+    end
+    return largest;
   endfunction
 
   // Estimated unit bits, max(5, m + 3z), from the leading one of D + h without a shifter:
