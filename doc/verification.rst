@@ -134,8 +134,10 @@ is at least the mean with BP off and that no frame loses more than 0.5 dB.
 then codes BP frames from a new header.
 
 The figures below are the model's own bits, decoded by the model and scored
-by ffmpeg as ``dv/model/corpus_psnr.py`` does. The design's figures follow once
-the design implements the decision.
+by ffmpeg as ``dv/model/corpus_psnr.py`` does. The design's bits equal the
+model's in every frame of both tests, and the two runs print the same figures
+for the design, except the RGB corpus mean, which ``corpus_8bpp`` prints as
+43.36 dB.
 
 ==============  =======  =========  ==========  =========  ================
 Frame           History  BP on      BP off      BP groups  Full window
