@@ -167,10 +167,13 @@ front end the decision for each group ``BpDecLatency`` (1) cycle after the
 group, from a register. It keeps 36 source pixels of the line in flops. Over the
 three cycles after group ``n - 2`` arrives it compares one pixel per cycle with
 the source history for ten vectors at a time. Each vector's SAD is summed with
-carry-save adders, and beside it the largest difference of each component is
-taken as a ones' complement and its sign, so that no incrementer is needed and
-``D = ones + sign``. The running minimum keeps two candidates ordered by SAD and
-then by vector, and the three largest differences travel with each of them.
+carry-save adders. Its nine differences, each a ones' complement and a sign so
+that ``D = ones + sign`` needs no incrementer, are registered beside the SAD,
+and the largest difference of each component is taken in the next cycle, in
+front of the running minimum. Taken beside the adders, the compares loaded the
+SAD path past its target. The running minimum keeps two candidates ordered by
+SAD and then by vector, and the three largest differences travel with each of
+them.
 
 The MAP residuals of group ``n - 2`` are formed from the window in the last step
 and reduced to their largest difference per component. The QP of group ``n - 2``
