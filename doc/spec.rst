@@ -729,9 +729,9 @@ BP is considered for group ``n`` when BP is enabled and ``k >= 2`` within the
 line. The decision is taken on group ``n - 2`` of the same line, at position
 ``i2 = i - 6``, from coded-space source samples of the line and the
 reconstructed line above. It estimates the bits that group ``n - 2`` would
-take with BP and with MAP at the QP of group ``n - 2``, and group ``n`` uses
-BP when BP wins on group ``n - 2``. Group ``n - 2`` is never the last group of
-its line, so its three pixels are real.
+take with BP and with MAP at the QP of group ``n - 2``, and group ``n`` can
+use BP only when BP wins on group ``n - 2``. Group ``n - 2`` is never the last
+group of its line, so its three pixels are real.
 
 Vector costs. A vector ``v`` from 3 to 32 is allowed when ``i2 - v >= 0``.
 For every allowed vector, pixel ``j`` (0 to 2) and component ``c``::
@@ -771,30 +771,36 @@ is ``Emap = E(Dmap, 2)``. Equivalently, ``z(D, c) = 0`` when
 ``D + h(c) < 2^s(c)``, else the position of the leading one of ``D + h(c)``
 minus ``s(c)`` plus 2, so no shifter is needed.
 
-Win. Group ``n - 2`` continues a run when group ``n - 3`` is in the same line
-and won with the same best vector ``vb``. Group ``n - 2`` with an allowed
-vector wins when::
+Win. Group ``n - 2`` continues a run when the decision gave BP to group
+``n - 1`` and ``vb`` equals the vector of group ``n - 1``. Group ``n - 2``
+with an allowed vector wins when::
 
-    E(Dbp, 2)  <= Emap     if it continues a run
-    E(Dbp, 12) <= Emap     otherwise
+    E(Dbp, 7)  <= Emap + 2     if it continues a run
+    E(Dbp, 12) <= Emap         otherwise
 
 12 mode bits are the flag, the five-bit BP code, the five-bit vector and a
-one-bit prefix. A new vector must pay for them against MAP, so noise, where
-one of up to 30 vectors beats MAP by chance, seldom starts a run. A running
-vector is charged no more mode bits than MAP, because the estimate comes from
-group ``n - 2`` and does not see group ``n``, and a vector that predicts
-exactly then stays in use even where the QP is high and MAP's quantized
-residuals are small. We chose the two cases, the 10 extra bits and the ties
-from model runs on the ``periodic`` frame and the RGB frames of
-``corpus_8bpp``, so those frames are no independent check of them.
+one-bit prefix, and 7 are the flag, the repeat code and a one-bit prefix. A
+new vector must pay for its vector against MAP. A running vector may lose up
+to 2 bits to MAP, because an exact vector takes a 7-bit luma unit where MAP's
+quantized residuals of 0 take the 5-bit minimum, and without the margin such
+a run ends wherever the QP is high. We chose the mode bits, the margin and
+the ties from model runs on the ``periodic`` frame and the RGB frames of
+``corpus_8bpp`` at 8 and 10 bits, 7 to 12 bpp, so those frames are no
+independent check of them.
 
-Use. Group ``n`` uses BP, with vector ``vb`` of group ``n - 2``, when group
-``n - 2`` wins. The win and ``vb`` of group ``n - 2`` are kept for the next
-decision whether or not group ``n`` is then coded in BP mode. Group ``n`` is
-coded with BP only when its own QP, the QP the rate controller gives group
-``n``, is at least ``QPbp``. Below ``QPbp`` the group is coded exactly as when
-BP is not chosen, with MAP as its P-mode. The decision does not depend on the
-QP of group ``n``.
+Use. The decision keeps one bit ``on`` per line, clear at the start of the
+line. Group ``n`` uses BP, with vector ``vb`` of group ``n - 2``, when group
+``n - 2`` wins and either ``on`` is set or group ``n - 3`` also won with the
+same best vector. ``on`` then takes the decision of group ``n``, so BP is
+entered after two wins in a row with one vector and left at the first group
+``n - 2`` that does not win. Without the entry rule the best of up to 30
+vectors beats MAP on noise and on smooth gradients by chance, and at 12 bits
+such groups lost up to 3 dB in model runs. The win, ``vb`` and ``on`` are kept
+for the next decision whether or not group ``n`` is then coded in BP mode.
+Group ``n`` is coded with BP only when its own QP, the QP the rate controller
+gives group ``n``, is at least ``QPbp``. Below ``QPbp`` the group is coded
+exactly as when BP is not chosen, with MAP as its P-mode. The decision does
+not depend on the QP of group ``n``.
 
 A group coded in BP mode codes ``10 111`` when its vector equals the vector of
 the last group of the line coded in BP mode, else ``10 110`` and the vector.
@@ -802,17 +808,21 @@ the last group of the line coded in BP mode, else ``10 110`` and the vector.
 Cases at the edges of a line:
 
 * ``k = 2``: group ``n - 2`` is the first group of the line, has no allowed
-  vector and does not win. ``k = 3`` allows ``v = 3`` only and never continues
-  a run, because group ``n - 3``, the first group of the line, did not win.
+  vector and does not win, so ``on`` is clear after it. ``k = 3`` allows
+  ``v = 3`` only and never continues a run. The earliest group that can use
+  BP is ``k = 4``, after wins on groups 1 and 2 with ``v = 3``.
 * A line start inside the window allows only the vectors with
   ``i2 - v >= 0``, and then ``i - v >= 0`` holds for group ``n``.
 * On the first line of a slice BP is considered as on any other line, and
   MAP's cost uses ``P = x(i2 - 1, c)``.
-* When ``vb`` of group ``n - 2`` differs from ``vb`` of group ``n - 3``,
-  group ``n - 2`` starts a new run and needs ``E(Dbp, 12) <= Emap`` to win.
-  Group ``n`` then predicts with the new vector, while group ``n - 1`` used the
-  old one, and group ``n`` codes ``10 110`` and its vector unless the vector
-  equals that of the last group of the line coded in BP mode.
+* When ``vb`` of group ``n - 2`` differs from the vector of group ``n - 1``,
+  group ``n - 2`` does not continue a run and needs ``E(Dbp, 12) <= Emap``.
+  If it wins while ``on`` is set, group ``n`` predicts with the new vector at
+  once, while group ``n - 1`` used the old one, and group ``n`` codes
+  ``10 110`` and its vector unless the vector equals that of the last group of
+  the line coded in BP mode.
+* A group chosen for BP below ``QPbp`` is coded with MAP, and the next
+  decision still counts it as using BP, so a run continues across it.
 * The last group of a line, when short, uses BP as any other group ``n``, and
   its padded pixels are predicted like real ones.
 
