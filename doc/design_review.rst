@@ -224,11 +224,10 @@ are what was shown. The decision itself held in every case.
      - none (text)
 
 The decision was changed again to weigh BP against MAP in estimated bits at
-the QP of group ``n - 2``, with the two-win entry replaced by a run of one
-vector that is charged no mode bits, and BP units were given a predicted size
-of 0. ``QPbp`` and ``maxSe`` did not change. The rows above describe the
-earlier decision, whose ``on`` bit no longer exists. The new decision has not
-yet been worked through by a reviewer.
+the QP of group ``n - 2`` in place of the bias, with the two-win entry kept
+and a running vector charged the repeat code less a margin of 2 bits, and BP
+units were given a predicted size of 0. ``QPbp`` and ``maxSe`` did not
+change. The new decision has not yet been worked through by a reviewer.
 
 Faults found while building
 ---------------------------

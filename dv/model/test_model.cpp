@@ -513,50 +513,53 @@ void test_bp_decision() {
     wild[static_cast<size_t>(p)] = p % 2 ? udc::Pixel{1023, 2047, 2047} : udc::Pixel{0, 0, 0};
   }
 
-  // line start, then v = 3 only, then the exact vector 5 starts a run and keeps it
+  // line start, then v = 3 only, then the exact vector 5 wins twice, enters and stays
   {
     udc::BpState state;
     state.won = true;
     state.vector = 3;
-    bool ok = !udc::bp_decide(bp_input(fmt, line, flat, 2, 16, false), state).use && !state.won;
-    ok = ok && !udc::bp_decide(bp_input(fmt, line, flat, 3, 16, false), state).use;
+    state.on = true;
+    bool ok = !udc::bp_decide(bp_input(fmt, line, flat, 2, 16, false), state).use && !state.won && !state.on;
+    ok = ok && !udc::bp_decide(bp_input(fmt, line, flat, 3, 16, false), state).use && !state.won;
     int last = 0;
     for (int k = 4; k < 21 && ok; ++k) {
       udc::BpIn in = bp_input(fmt, line, flat, k, 16, false);
       in.last_vector = last;
       const udc::BpChoice ch = udc::bp_decide(in, state);
-      ok = ch.use && ch.vector == 5 && ch.repeat == (k > 4);
-      last = ch.vector;
+      ok = state.won && ch.use == (k > 4) && (!ch.use || ch.vector == 5) && ch.repeat == (k > 5);
+      if (ch.use) last = ch.vector;
     }
     report("bp_decide_run_from_line_start", ok);
   }
 
-  // small steps: MAP's residuals quantize to 0 at QP 16, a new vector loses, a running one wins the tie
+  // small steps: MAP's residuals quantize to 0 at QP 16 (15 bits), a new vector (22) loses,
+  // a running one (17) wins at the margin
   {
     udc::BpState state;
-    const bool fresh = udc::bp_decide(bp_input(fmt, small, flat, 10, 16, false), state).use;
-    state.won = true;
-    state.vector = 5;
+    udc::bp_decide(bp_input(fmt, small, flat, 10, 16, false), state);
+    const bool fresh = state.won;
+    state = {true, 5, true};
     const bool running = udc::bp_decide(bp_input(fmt, small, flat, 10, 16, false), state).use;
-    state.won = true;
-    state.vector = 10;
-    const bool other = udc::bp_decide(bp_input(fmt, small, flat, 10, 16, false), state).use;
+    state = {true, 10, true};
+    const bool other = udc::bp_decide(bp_input(fmt, small, flat, 10, 16, false), state).use || state.won;
     report("bp_decide_new_against_running", !fresh && running && !other);
   }
 
   // on a first line MAP predicts from the left neighbour and ignores the line above
   {
     udc::BpState state;
-    const bool below = udc::bp_decide(bp_input(fmt, small, wild, 10, 16, false), state).use;
+    udc::bp_decide(bp_input(fmt, small, wild, 10, 16, false), state);
+    const bool below = state.won;
     state = udc::BpState{};
-    const bool first = udc::bp_decide(bp_input(fmt, small, wild, 10, 16, true), state).use;
-    report("bp_decide_first_line", below && !first);
+    udc::bp_decide(bp_input(fmt, small, wild, 10, 16, true), state);
+    report("bp_decide_first_line", below && !state.won);
   }
 
   // group n - 2 at QP 0: the vector still wins
   {
     udc::BpState state;
-    report("bp_decide_qp0", udc::bp_decide(bp_input(fmt, line, flat, 10, 0, false), state).use);
+    udc::bp_decide(bp_input(fmt, line, flat, 10, 0, false), state);
+    report("bp_decide_qp0", state.won);
   }
 
   // the encoder codes a chosen group below QPbp with MAP and keeps the run

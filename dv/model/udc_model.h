@@ -25,8 +25,10 @@ constexpr int kBpMinVector = 3;
 constexpr int kBpMaxVector = 32;
 constexpr int kBpVectorBits = 5;
 constexpr int kBpReservedCode = 30;      // codes 30 and 31
-constexpr int kBpNewModeBits = 12;       // flag, BP code, vector and prefix bit of a new BP run
-constexpr int kBpMapModeBits = 2;        // flag and mode bit of MAP, also charged to a running vector
+constexpr int kBpNewModeBits = 12;       // flag, BP code, vector and prefix bit of a new vector
+constexpr int kBpRunModeBits = 7;        // flag, repeat code and prefix bit of a running vector
+constexpr int kBpMapModeBits = 2;        // flag and mode bit of MAP
+constexpr int kBpRunMargin = 2;          // bits a running vector may lose to MAP
 constexpr int kBpMinQp = 6;              // lowest QP of a BP group at every depth
 constexpr int kQpTableEntries = 16;
 constexpr int kNumThresholds = 15;
@@ -341,10 +343,11 @@ struct BpIn {
   Format fmt;                                                // steps of that QP
 };
 
-// Outcome of the previous decision of the line: group n - 3 won with this best vector
+// Outcome of the previous decision of the line, cleared at the line start
 struct BpState {
-  bool won = false;
-  int vector = 0;
+  bool won = false;  // group n - 3 won
+  int vector = 0;    // its best vector, when it won
+  bool on = false;   // group n - 1 uses BP
 };
 
 // Estimated bits of group n - 2 from its largest difference per component

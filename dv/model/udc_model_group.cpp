@@ -292,10 +292,11 @@ BpChoice bp_decide(const BpIn& in, BpState& state, const Readings& read) {
   }
 
   // group n - 2 at the line start has no vector and never wins
-  const bool run = state.won && best_v != 0 && best_v == state.vector;
-  state.won = false;
-  state.vector = 0;
-  if (best_v == 0) return choice;
+  const bool run = state.on && best_v != 0 && best_v == state.vector;
+  if (best_v == 0) {
+    state = BpState{};
+    return choice;
+  }
 
   std::array<int, kNumComp> map_largest{};
   for (int j = 0; j < kGroupPix; ++j) {
@@ -312,12 +313,17 @@ BpChoice bp_decide(const BpIn& in, BpState& state, const Readings& read) {
     }
   }
 
-  // A new vector pays for its mode field, a running one is charged as MAP.
+  // A new vector pays for its mode field, a running one for the repeat code less a margin.
   const int map_bits = bp_estimate(in.fmt, in.qp, map_largest, kBpMapModeBits);
-  const int bp_bits = bp_estimate(in.fmt, in.qp, best_largest, run ? kBpMapModeBits : kBpNewModeBits);
-  if (bp_bits > map_bits) return choice;
-  state.won = true;
-  state.vector = best_v;
+  const bool won = run ? bp_estimate(in.fmt, in.qp, best_largest, kBpRunModeBits) <= map_bits + kBpRunMargin
+                       : bp_estimate(in.fmt, in.qp, best_largest, kBpNewModeBits) <= map_bits;
+
+  // BP is entered after two wins in a row with one vector and left at the first loss.
+  const bool enter = won && state.won && best_v == state.vector;
+  state.on = won && (state.on || enter);
+  state.won = won;
+  state.vector = won ? best_v : 0;
+  if (!state.on) return choice;
   choice.use = true;
   choice.vector = best_v;
   choice.repeat = best_v == in.last_vector;

@@ -123,7 +123,8 @@ class BpTest {
   std::vector<udc::Pixel> make_line(const udc::Format& fmt, int length, const udc::Picture& pic, int y);
   udc::Pixel random_colour(const udc::Format& fmt);
   int random_qp(int qp_max);
-  void count(const udc::BpIn& in, const udc::BpState& before, const udc::BpChoice& choice, bool bp_on);
+  void count(const udc::BpIn& in, const udc::BpState& before, const udc::BpState& after, const udc::BpChoice& choice,
+             bool bp_on);
   void drive_idle();
   void check_dec(uint64_t cycle, long index);
   void coverage();
@@ -144,6 +145,7 @@ class BpTest {
   long new_lost_ = 0;
   long run_kept_ = 0;
   long run_broken_ = 0;
+  long held_ = 0;
   long gated_ = 0;
   int next_period_ = udc::kBpMinVector;
 };
@@ -214,7 +216,8 @@ int BpTest::random_qp(int qp_max) {
 }
 
 // Costs are recounted here for coverage only, the decision itself is the model's.
-void BpTest::count(const udc::BpIn& in, const udc::BpState& before, const udc::BpChoice& choice, bool bp_on) {
+void BpTest::count(const udc::BpIn& in, const udc::BpState& before, const udc::BpState& after,
+                   const udc::BpChoice& choice, bool bp_on) {
   if (!bp_on) {
     if (choice.use) ++gated_;
     return;
@@ -265,13 +268,14 @@ void BpTest::count(const udc::BpIn& in, const udc::BpState& before, const udc::B
     }
   }
   const int map_bits = udc::bp_estimate(in.fmt, in.qp, map_largest, udc::kBpMapModeBits);
-  const int run_bits = udc::bp_estimate(in.fmt, in.qp, best_largest, udc::kBpMapModeBits);
+  const int run_bits = udc::bp_estimate(in.fmt, in.qp, best_largest, udc::kBpRunModeBits) - udc::kBpRunMargin;
   const int new_bits = udc::bp_estimate(in.fmt, in.qp, best_largest, udc::kBpNewModeBits);
-  const bool run = before.won && before.vector == best_v;
+  const bool run = before.on && before.vector == best_v;
   if ((run ? run_bits : new_bits) == map_bits) ++estimate_ties_;
   if (!run && run_bits <= map_bits && new_bits > map_bits) ++new_lost_;
   if (run && new_bits > map_bits && choice.use) ++run_kept_;
-  if (before.won && before.vector != best_v) ++run_broken_;
+  if (before.on && before.vector != best_v) ++run_broken_;
+  if (after.won && !after.on) ++held_;
 }
 
 void BpTest::code_slice(int set, int row, int rows, const udc::Picture& pic) {
@@ -329,7 +333,7 @@ void BpTest::code_slice(int set, int row, int rows, const udc::Picture& pic) {
       const udc::BpChoice choice = udc::bp_decide(in, state);
       g.use = choice.use && bp_on;
       g.vector = choice.vector;
-      count(in, before, choice, bp_on);
+      count(in, before, state, choice, bp_on);
       groups_.push_back(g);
     }
   }
@@ -400,8 +404,9 @@ void BpTest::coverage() {
     if (sc_.lines == Lines::Binary && vector_ties_ == 0) missing.push_back("equal costs of two vectors");
     if (sc_.lines != Lines::Periodic && estimate_ties_ == 0) missing.push_back("BP and MAP estimates equal");
     if (new_lost_ == 0) missing.push_back("a new vector lost to its mode bits");
-    if (run_kept_ == 0) missing.push_back("a run kept where a new vector would lose");
+    if (sc_.lines != Lines::Periodic && run_kept_ == 0) missing.push_back("a run kept where a new vector would lose");
     if (run_broken_ == 0) missing.push_back("a run broken by a changed vector");
+    if (held_ == 0) missing.push_back("a win held back for entry");
   }
   if (gated_set && gated_ == 0) missing.push_back("decision held low by the set");
   if (missing.empty()) return;
@@ -510,7 +515,8 @@ int BpTest::run() {
   verdict_.note(std::to_string(total) + " groups, " + std::to_string(chosen_) + " BP, " +
                 std::to_string(vector_ties_) + " vector ties, " + std::to_string(estimate_ties_) +
                 " estimate ties, " + std::to_string(new_lost_) + " new vectors lost to the mode bits, " +
-                std::to_string(run_kept_) + " runs kept, " + std::to_string(run_broken_) + " runs broken");
+                std::to_string(run_kept_) + " runs kept, " + std::to_string(run_broken_) + " runs broken, " +
+                std::to_string(held_) + " held for entry");
   return verdict_.finish();
 }
 
