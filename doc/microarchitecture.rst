@@ -182,19 +182,29 @@ the estimate terms of each component: ``h(c)``, a mask of the bits at and above
 ``s(c)``, and the constant ``m + 6 - 3 s(c)``. A unit's estimate is then
 ``3 lead + m + 6 - 3 s(c)``, with ``lead`` the leading one of ``D + h(c)``, or
 ``max(5, m)`` when ``D + h(c)`` has no bit at or above ``s(c)``. This needs one
-adder and a priority encoder per unit and no shifter. ``Emap`` is registered in
-the cycle after the last step.
+adder and a priority encoder per unit and no shifter. The adder is 14 bits
+wide, because ``D + h(c)`` of a 13-bit chroma sample reaches
+``2^13 - 2 + 2^11``. ``Emap`` is registered in the cycle after the last step.
 
-In the next cycle both candidates are estimated with 2 and with 12 mode bits
-while their SADs are compared, and the better candidate's run flag picks its
-estimate against ``Emap``. Two flops (``won_q``, ``won_code_q``) carry the
-outcome of the previous group for the run rule and change only when a decision
-is stored. They need no clear at a line start, because group 0 has no allowed
-vector and never wins. The decision, the win and the vector, is stored in one
-of two slots by group parity. Group ``n`` arrives at least 6 cycles after group
-``n - 2`` and reads its slot. ``use_bp`` is low without ``bp_en``, outside 4:4:4
-and for ``k < 2``. The loop decides the ``10 111`` repeat, because only groups
-coded in BP mode set the line's last vector.
+In the next cycle both candidates are estimated with 12 mode bits for a new
+vector and with 5 for a running one while their SADs are compared. The run
+test ``E(Dbp, 7) <= Emap + 2`` is the same as ``E(Dbp, 5) <= Emap``, because
+a luma unit of 7 mode bits never falls to the 5-bit minimum, so the margin
+costs no adder. Three flops carry the previous decision of the line: the win
+(``won_q``), the best vector (``won_code_q``) and ``on_q``, which is set when
+that decision gave BP. A candidate continues a run when ``on_q`` is set and its
+vector equals ``won_code_q``, and that picks its estimate against ``Emap``. The
+better candidate's win gives BP when ``on_q`` is set or when ``won_q`` is set
+with the same vector, which is the entry after two wins. The three flops change
+only when a decision is stored, whatever mode group ``n`` is then coded in.
+They need no clear at a line start, because group 0 has no allowed vector, and
+its decision clears the win and ``on_q``.
+
+The decision, ``use_bp`` and the vector, is stored in one of two slots by group
+parity. Group ``n`` arrives at least 6 cycles after group ``n - 2`` and reads
+its slot. ``use_bp`` is low without ``bp_en``, outside 4:4:4 and for
+``k < 2``. The loop decides the ``10 111`` repeat, because only groups coded in
+BP mode set the line's last vector.
 
 The decision does not see the group's own QP, which arrives only at the loop
 entry. The loop registers ``QP >= BpMinQp`` (6) from the rate controller's

@@ -30,6 +30,8 @@ module udc_pred_bp
   localparam int unsigned EstW = 8;  // estimated bits of a group, up to 140
   localparam int unsigned MapModeBits = 2;  // flag and MAP prefix
   localparam int unsigned NewModeBits = 12;  // flag, 10 110, vector and prefix
+  localparam int unsigned RunModeBits = 7;  // flag, 10 111 and prefix
+  localparam int unsigned RunMargin = 2;  // bits a running vector may lose to MAP
   localparam int unsigned ChromaModeBits = 1;  // chroma prefix
 
   // A largest difference D kept as the ones' complement of a difference and its sign, so that
@@ -411,6 +413,8 @@ module udc_pred_bp
   estimate_t [NumComp-1:0] map_est_q4;
   estimate_t               new_est_d4;
   estimate_t               new_est_q4;
+  estimate_t               run_est_d4;
+  estimate_t               run_est_q4;
 
   always_comb begin
     for (int c = 0; c < NumComp; c++) begin
@@ -418,12 +422,14 @@ module udc_pred_bp
                                      (c == 0) ? MapModeBits : ChromaModeBits);
     end
     new_est_d4 = estimate_terms(udc_shift(rc_bp_qp, 0, 1'b0), NewModeBits);
+    run_est_d4 = estimate_terms(udc_shift(rc_bp_qp, 0, 1'b0), RunModeBits - RunMargin);
   end
 
   always_ff @(posedge clk) begin
     if (rc_bp_qp_valid) begin
       map_est_q4 <= map_est_d4;
       new_est_q4 <= new_est_d4;
+      run_est_q4 <= run_est_d4;
     end
   end
 
@@ -445,9 +451,12 @@ module udc_pred_bp
   logic                   pick_d6;
   logic  [ BpVectorW-1:0] best_code_d6;
   logic  [Candidates-1:0] cand_won_d6;
+  logic  [Candidates-1:0] cand_use_d6;
   logic                   won_d6;
+  logic                   use_d6;
   slot_t                  slot_write_d6;
   logic                   won_q;
+  logic                   on_q;
   logic  [ BpVectorW-1:0] won_code_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -458,35 +467,43 @@ module udc_pred_bp
     end
   end
 
-  // A run continues when the group before won with the same vector. Group 0 of every line
-  // has no vector and loses, which ends every run at the line start.
+  // A run continues the vector the previous decision gave BP to, and is entered after two
+  // wins in a row with one vector. The run test E(Dbp, 7) <= Emap + 2 is taken as
+  // E(Dbp, 5) <= Emap, because max(5, 7 + 3z) - 2 = max(5, 5 + 3z). Group 0 of every line has
+  // no vector and loses, which clears the win and on at the line start.
   always_comb begin
     for (int k = 0; k < Candidates; k++) begin
       logic [EstW-1:0] chroma_bits;
       logic [EstW-1:0] run_bits;
       logic [EstW-1:0] new_bits;
+      logic            same;
       logic            run;
       chroma_bits = EstW'(unit_bits(cand_q3[k].largest[1], map_est_q4[1])) +
           EstW'(unit_bits(cand_q3[k].largest[2], map_est_q4[2]));
-      run_bits = EstW'(unit_bits(cand_q3[k].largest[0], map_est_q4[0])) + chroma_bits;
+      run_bits = EstW'(unit_bits(cand_q3[k].largest[0], run_est_q4)) + chroma_bits;
       new_bits = EstW'(unit_bits(cand_q3[k].largest[0], new_est_q4)) + chroma_bits;
-      run = won_q && (cand_q3[k].rank.code == won_code_q);
+      same = cand_q3[k].rank.code == won_code_q;
+      run = on_q && same;
       cand_won_d6[k] = run ? (run_bits <= map_bits_q5) : (new_bits <= map_bits_q5);
+      cand_use_d6[k] = cand_won_d6[k] && (on_q || (won_q && same));
     end
   end
 
   assign pick_d6 = cand_q3[1].rank < cand_q3[0].rank;
   assign best_code_d6 = pick_d6 ? cand_q3[1].rank.code : cand_q3[0].rank.code;
   assign won_d6 = any_allowed_q4 && cand_won_d6[pick_d6];
-  assign slot_write_d6.use_bp = won_d6;
+  assign use_d6 = any_allowed_q4 && cand_use_d6[pick_d6];
+  assign slot_write_d6.use_bp = use_d6;
   assign slot_write_d6.code = best_code_d6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       won_q      <= 1'b0;
+      on_q       <= 1'b0;
       won_code_q <= '0;
     end else if (done_q5) begin
       won_q      <= won_d6;
+      on_q       <= use_d6;
       won_code_q <= best_code_d6;
     end
   end

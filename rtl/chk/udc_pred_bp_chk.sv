@@ -19,7 +19,9 @@ module udc_pred_bp_chk
   localparam int unsigned MaxBpCode = BpMaxVector - BpMinVector;
   localparam int unsigned WindowLeft = 2;  // window entry of position i
   localparam int unsigned QpLatency = 1 + RcQpLatency;  // group to its QP
-  localparam int unsigned RunModeBits = 2;  // flag and MAP prefix
+  localparam int unsigned MapModeBits = 2;  // flag and MAP prefix
+  localparam int unsigned RunModeBits = 7;  // flag, 10 111 and prefix
+  localparam int unsigned RunMargin = 2;  // bits a running vector may lose to MAP
   localparam int unsigned NewModeBits = 12;  // flag, 10 110, vector and prefix
 
   // RESET SEEN
@@ -102,11 +104,12 @@ module udc_pred_bp_chk
     return total;
   endfunction
 
-  // Outcome of group k - 2: its smallest-SAD vector and the two estimates, and whether it wins
-  // against MAP given the outcome of the group before it
+  // Outcome of group k - 2: whether it wins, its smallest-SAD vector, and whether group k
+  // uses BP
   typedef struct packed {
     logic                 won;
     logic [BpVectorW-1:0] code;
+    logic                 on;
   } outcome_t;
 
   typedef struct {
@@ -182,15 +185,16 @@ module udc_pred_bp_chk
     est.code = best_vector - BpMinVector;
     est.run_bits = est_bits(largest_bp, shift, RunModeBits);
     est.new_bits = est_bits(largest_bp, shift, NewModeBits);
-    est.map_bits = est_bits(largest_map, shift, RunModeBits);
+    est.map_bits = est_bits(largest_map, shift, MapModeBits);
     return est;
   endfunction
 
-  // A run continues when the group before won with the same vector, and then pays no more
-  // mode bits than MAP.
+  // A run continues when the decision gave BP to group k - 1 with the same vector. BP is
+  // entered after two wins in a row with one vector and left at the first loss.
   estimate_t                estimate_d;
   outcome_t                 outcome_d;
   logic                     run_d;
+  logic                     enter_d;
   udc_bp_dec_t              reference_d;
   udc_bp_dec_t              reference_q;
   logic                     considered_q;
@@ -200,12 +204,15 @@ module udc_pred_bp_chk
   always_comb begin
     estimate_d =
         reference_estimate(int'(ife_bp_group.tag.group), ife_bp_group.tag.first_line, in_cfg.ycbcr);
-    run_d = ref_last_q.won && int'(ref_last_q.code) == estimate_d.code;
+    run_d = ref_last_q.on && int'(ref_last_q.code) == estimate_d.code;
     outcome_d.code = BpVectorW'(estimate_d.code);
-    outcome_d.won = estimate_d.allowed &&
-        ((run_d ? estimate_d.run_bits : estimate_d.new_bits) <= estimate_d.map_bits);
+    outcome_d.won = estimate_d.allowed && (run_d ?
+        estimate_d.run_bits <= estimate_d.map_bits + RunMargin :
+        estimate_d.new_bits <= estimate_d.map_bits);
+    enter_d = ref_last_q.won && int'(ref_last_q.code) == estimate_d.code;
+    outcome_d.on = outcome_d.won && (ref_last_q.on || enter_d);
     reference_d = '0;
-    if (ife_bp_group_valid && outcome_d.won) begin
+    if (ife_bp_group_valid && outcome_d.on) begin
       reference_d.use_bp = 1'b1;
       reference_d.vector_code = outcome_d.code;
     end
