@@ -11,7 +11,7 @@ TEST_TIMEOUT=${TEST_TIMEOUT:-1500}
 
 usage() {
   echo "usage: run_tests.sh [--only TEST]... [--rtl DIR] | --key" >&2
-  echo "  TEST is a case name, unit or unit/<rc|loop|smux>" >&2
+  echo "  TEST is a case name, unit or unit/<rc|loop|smux|ich|bp>" >&2
   exit 2
 }
 
@@ -89,7 +89,7 @@ if [[ ${#only[@]} -gt 0 ]]; then
       [[ " ${tests[*]} " == *" $name "* ]] || tests+=("$name")
     elif [[ $name == unit ]]; then
       run_unit=1
-    elif [[ $name == unit/rc || $name == unit/loop || $name == unit/smux ]]; then
+    elif [[ $name =~ ^unit/(rc|loop|smux|ich|bp)$ ]]; then
       run_unit=1
       unit_only+=(--only "${name#unit/}")
     else
