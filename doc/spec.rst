@@ -267,7 +267,7 @@ Each component keeps a predicted size ``ps(c)``. It is 0 at the start of every
 line. After a P-mode unit it becomes that unit's ``rsize``, after a midpoint
 unit ``mw(c)`` of that group, and an ICH group leaves it unchanged. A unit of
 a MAP group uses ``pse = min(ps(c), mw(c))`` with the current group's ``mw``.
-A unit of a BP group uses ``pse = 0``, and its ``rsize`` becomes ``ps(c)`` as
+A unit of a BP group uses ``pse = 0``, and ``ps(c)`` becomes its ``rsize`` as
 for MAP.
 
 A BP group often follows a midpoint group, and with ``pse = mw`` its units
@@ -292,13 +292,13 @@ ones and a ``0``
 ``10 0``                   midpoint mode
 ``10 10``                  ICH mode
 ``10 110`` then 5 bits     P-mode with BP, vector ``3 + value`` (value 0 to 29)
-``10 111``                 P-mode with BP, vector of the last BP group of the
-                           same line
+``10 111``                 P-mode with BP, vector of the last group of the
+                           same line coded in BP mode
 =========================  ===================================================
 
 A BP group then carries its luma prefix as a P-mode group does (``0`` or ``11``
 and unary), where ``10`` is not allowed. ``10 111`` is not allowed when no
-earlier group of the line used BP. BP vector values 30 and 31 are reserved.
+earlier group of the line was coded in BP mode. BP vector values 30 and 31 are reserved.
 
 P-mode unit
 ~~~~~~~~~~~
@@ -758,16 +758,20 @@ estimated residual size of a largest difference ``D`` is::
     z(D, c) = 0                          when u(D, c) = 0
             = floor(log2(u(D, c))) + 2   otherwise
 
-which is ``rs`` of ``u`` taken as a positive quantized residual. The estimate
-of a group with largest differences ``D(c)`` and ``m`` mode bits in
-substream 0 is::
+which is ``rs`` of ``u`` taken as a positive quantized residual. With
+``z(c) = z(Dmap(c), c)`` the MAP estimate is::
 
-    E(D, m) = max(5, m + 3 z(D(0), 0)) + max(5, 1 + 3 z(D(1), 1))
-              + max(5, 1 + 3 z(D(2), 2))
+    Emap = max(5, 2 + 3 z(0)) + max(5, 1 + 3 z(1)) + max(5, 1 + 3 z(2))
 
 It counts three residuals and a one-bit prefix per unit, the flatness flag
-and mode field in ``m``, and the 5-bit minimum unit length. The MAP estimate
-is ``Emap = E(Dmap, 2)``. Equivalently, ``z(D, c) = 0`` when
+and mode bit in substream 0, and the 5-bit minimum unit length. A BP unit is
+coded against a predicted size of 0, so its prefix grows with its width. With
+``z(c) = z(D(c), c)`` and ``m`` mode bits in substream 0 the BP estimate is::
+
+    E(D, m) = max(5, m + 4 z(0) + (z(0) > 0 ? 1 : 0))
+              + max(5, 1 + 4 z(1)) + max(5, 1 + 4 z(2))
+
+Equivalently, ``z(D, c) = 0`` when
 ``D + h(c) < 2^s(c)``, else the position of the leading one of ``D + h(c)``
 minus ``s(c)`` plus 2, so no shifter is needed.
 
@@ -780,7 +784,9 @@ with an allowed vector wins when::
 
 12 mode bits are the flag, the five-bit BP code, the five-bit vector and a
 one-bit prefix, and 7 are the flag, the repeat code and a one-bit prefix. A
-new vector must pay for its vector against MAP. A running vector may lose up
+new vector must pay for its vector against MAP. The 7 bits assume the repeat
+code, although a running group after a group chosen below ``QPbp`` with
+another vector codes ``10 110`` and its vector. A running vector may lose up
 to 2 bits to MAP, because an exact vector takes a 7-bit luma unit where MAP's
 quantized residuals of 0 take the 5-bit minimum, and without the margin such
 a run ends wherever the QP is high. We chose the mode bits, the margin and
@@ -832,9 +838,10 @@ Quantities and widths, at ``cbd`` up to 13 bits:
 Quantity        Bits    Range
 ==============  ======  ==============================================
 ``d``, ``D``    13      0 to ``2^cbd(c) - 1``
+``D + h``       14      0 to ``2^13 - 1 + 2^11``
 ``SAD``         17      0 to ``9 x (2^13 - 1)``
 ``z``           4       0 to 14
-``E``           8       15 to 140
+``E``           8       15 to 183, ``Emap`` 15 to 130
 ==============  ======  ==============================================
 
 Framing errors

@@ -488,12 +488,14 @@ void test_bp_decision() {
   const udc::Format fmt = udc::make_format(cfg);
 
   // estimates: steps 7 and 8 at QP 14, none at QP 0
-  report("bp_estimate_exact", udc::bp_estimate(fmt, 14, {0, 0, 0}, 2) == 15 &&
-                                  udc::bp_estimate(fmt, 14, {0, 0, 0}, 12) == 22);
-  report("bp_estimate_rounding", udc::bp_estimate(fmt, 14, {63, 127, 0}, 2) == 15 &&
-                                     udc::bp_estimate(fmt, 14, {64, 128, 0}, 2) == 8 + 7 + 5 &&
-                                     udc::bp_estimate(fmt, 14, {200, 0, 0}, 2) == 11 + 5 + 5);
-  report("bp_estimate_qp0", udc::bp_estimate(fmt, 0, {1, 2047, 0}, 2) == 8 + 37 + 5);
+  report("bp_estimate_exact", udc::bp_estimate(fmt, 14, {0, 0, 0}, 2, false) == 15 &&
+                                  udc::bp_estimate(fmt, 14, {0, 0, 0}, 12, false) == 22);
+  report("bp_estimate_rounding", udc::bp_estimate(fmt, 14, {63, 127, 0}, 2, false) == 15 &&
+                                     udc::bp_estimate(fmt, 14, {64, 128, 0}, 2, false) == 8 + 7 + 5 &&
+                                     udc::bp_estimate(fmt, 14, {200, 0, 0}, 2, false) == 11 + 5 + 5);
+  report("bp_estimate_qp0", udc::bp_estimate(fmt, 0, {1, 2047, 0}, 2, false) == 8 + 37 + 5);
+  report("bp_estimate_block", udc::bp_estimate(fmt, 0, {1, 2047, 0}, 7, true) == 16 + 49 + 5 &&
+                                  udc::bp_estimate(fmt, 14, {0, 0, 0}, 7, true) == 17);
 
   // period 5 with large steps, line above flat, so MAP misses by about full scale
   const std::array<int, 5> pattern = {0, 1023, 0, 1023, 500};

@@ -351,7 +351,8 @@ struct BpState {
 };
 
 // Estimated bits of group n - 2 from its largest difference per component
-int bp_estimate(const Format& fmt, int qp, const std::array<int, kNumComp>& largest, int mode_bits);
+int bp_estimate(const Format& fmt, int qp, const std::array<int, kNumComp>& largest, int mode_bits,
+                bool block);
 BpChoice bp_decide(const BpIn& in, BpState& state, const Readings& read = Readings{});
 
 // STAGE: RATE CONTROLLER

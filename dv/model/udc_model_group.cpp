@@ -249,7 +249,9 @@ GroupOut code_group(const Format& fmt, const GroupIn& in) {
 }
 
 // BLOCK PREDICTION DECISION
-int bp_estimate(const Format& fmt, int qp, const std::array<int, kNumComp>& largest, int mode_bits) {
+// A BP unit is coded against a predicted size of 0, so its prefix grows with its width.
+int bp_estimate(const Format& fmt, int qp, const std::array<int, kNumComp>& largest, int mode_bits,
+                bool block) {
   int bits = 0;
   for (int c = 0; c < kNumComp; ++c) {
     const int s = quant_shift(fmt, c, qp);
@@ -260,7 +262,9 @@ int bp_estimate(const Format& fmt, int qp, const std::array<int, kNumComp>& larg
       z = 2;
       for (int t = u; t > 1; t >>= 1) ++z;
     }
-    bits += std::max(kMinUnitBits, (c == 0 ? mode_bits : 1) + kGroupPix * z);
+    int unit = (c == 0 ? mode_bits : 1) + kGroupPix * z;
+    if (block) unit += z + ((c == 0 && z > 0) ? 1 : 0);
+    bits += std::max(kMinUnitBits, unit);
   }
   return bits;
 }
@@ -314,9 +318,9 @@ BpChoice bp_decide(const BpIn& in, BpState& state, const Readings& read) {
   }
 
   // A new vector pays for its mode field, a running one for the repeat code less a margin.
-  const int map_bits = bp_estimate(in.fmt, in.qp, map_largest, kBpMapModeBits);
-  const bool won = run ? bp_estimate(in.fmt, in.qp, best_largest, kBpRunModeBits) <= map_bits + kBpRunMargin
-                       : bp_estimate(in.fmt, in.qp, best_largest, kBpNewModeBits) <= map_bits;
+  const int map_bits = bp_estimate(in.fmt, in.qp, map_largest, kBpMapModeBits, false);
+  const bool won = run ? bp_estimate(in.fmt, in.qp, best_largest, kBpRunModeBits, true) <= map_bits + kBpRunMargin
+                       : bp_estimate(in.fmt, in.qp, best_largest, kBpNewModeBits, true) <= map_bits;
 
   // BP is entered after two wins in a row with one vector and left at the first loss.
   const bool enter = won && state.won && best_v == state.vector;

@@ -267,9 +267,9 @@ void BpTest::count(const udc::BpIn& in, const udc::BpState& before, const udc::B
       map_largest[c] = std::max(map_largest[c], std::abs(in.src[udc::kBpMaxVector + j][c] - pred));
     }
   }
-  const int map_bits = udc::bp_estimate(in.fmt, in.qp, map_largest, udc::kBpMapModeBits);
-  const int run_bits = udc::bp_estimate(in.fmt, in.qp, best_largest, udc::kBpRunModeBits) - udc::kBpRunMargin;
-  const int new_bits = udc::bp_estimate(in.fmt, in.qp, best_largest, udc::kBpNewModeBits);
+  const int map_bits = udc::bp_estimate(in.fmt, in.qp, map_largest, udc::kBpMapModeBits, false);
+  const int run_bits = udc::bp_estimate(in.fmt, in.qp, best_largest, udc::kBpRunModeBits, true) - udc::kBpRunMargin;
+  const int new_bits = udc::bp_estimate(in.fmt, in.qp, best_largest, udc::kBpNewModeBits, true);
   const bool run = before.on && before.vector == best_v;
   if ((run ? run_bits : new_bits) == map_bits) ++estimate_ties_;
   if (!run && run_bits <= map_bits && new_bits > map_bits) ++new_lost_;
