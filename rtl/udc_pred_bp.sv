@@ -26,8 +26,8 @@ module udc_pred_bp
   localparam int unsigned SadW = SampleW + 3;
   localparam int unsigned TermW = SampleW + 2;
   localparam int unsigned RoundW = SampleW + 1;
-  localparam int unsigned UnitW = 7;  // estimated bits of one unit, up to 54
-  localparam int unsigned EstW = 8;  // estimated bits of a group, up to 140
+  localparam int unsigned UnitW = 7;  // estimated bits of one unit, up to 69
+  localparam int unsigned EstW = 8;  // estimated bits of a group, up to 183
   localparam int unsigned MapModeBits = 2;  // flag and MAP prefix
   localparam int unsigned NewModeBits = 12;  // flag, 10 110, vector and prefix
   localparam int unsigned RunModeBits = 7;  // flag, 10 111 and prefix
@@ -55,7 +55,7 @@ module udc_pred_bp
   typedef struct packed {
     logic [RoundW-1:0] half;        // h(c)
     logic [RoundW-1:0] upper;       // bits at and above s(c)
-    logic [UnitW-1:0]  offset;      // bits of a nonzero unit less three times the leading one
+    logic [UnitW-1:0]  offset;      // bits of a nonzero unit less 3 or 4 times the leading one
     logic [UnitW-1:0]  floor_bits;
   } estimate_t;
 
@@ -94,27 +94,35 @@ module udc_pred_bp
     return largest;
   endfunction
 
-  // Estimated unit bits, max(5, m + 3z), from the leading one of D + h without a shifter:
-  // z = lead - s + 2 whenever D + h reaches 2^s.
-  function automatic logic [UnitW-1:0] unit_bits(input largest_t largest, input estimate_t est);
+  // Estimated unit bits from the leading one of D + h without a shifter, since
+  // z = lead - s + 2 whenever D + h reaches 2^s. A MAP unit takes max(5, m + 3z) and a BP
+  // unit, whose prefix is coded against a predicted size of 0, max(5, m + 4z + 1) in luma and
+  // max(5, 1 + 4z) in chroma, so block units scale the leading one by 4.
+  function automatic logic [UnitW-1:0] unit_bits(input largest_t largest, input estimate_t est,
+                                                 input logic block);
     logic [RoundW-1:0] rounded;
-    logic [ UnitW-1:0] triple;
+    logic [ UnitW-1:0] scaled;
     rounded = RoundW'(largest.ones) + est.half + RoundW'(largest.sign);
-    triple  = '0;
+    scaled  = '0;
     for (int k = 0; k < RoundW; k++) begin
       if (rounded[k] && ((rounded >> (k + 1)) == '0)) begin
-        triple = triple | UnitW'(3 * k);
+        scaled = scaled | (block ? UnitW'(4 * k) : UnitW'(3 * k));
       end
     end
-    return ((rounded & est.upper) != '0) ? triple + est.offset : est.floor_bits;
+    return ((rounded & est.upper) != '0) ? scaled + est.offset : est.floor_bits;
   endfunction
 
   function automatic estimate_t estimate_terms(input logic [ShiftW-1:0] shift,
-                                               input int unsigned mode_bits);
+                                               input int unsigned mode_bits, input logic block,
+                                               input logic luma);
     estimate_t est;
-    est.half = (shift == '0) ? '0 : RoundW'(1) << (shift - ShiftW'(1));
+    est.half  = (shift == '0) ? '0 : RoundW'(1) << (shift - ShiftW'(1));
     est.upper = {RoundW{1'b1}} << shift;
-    est.offset = UnitW'(mode_bits + 6) - UnitW'(3) * UnitW'(shift);
+    if (block) begin
+      est.offset = UnitW'(mode_bits + 8) + UnitW'(luma) - UnitW'(4) * UnitW'(shift);
+    end else begin
+      est.offset = UnitW'(mode_bits + 6) - UnitW'(3) * UnitW'(shift);
+    end
     est.floor_bits = (mode_bits > MinUnitBits) ? UnitW'(mode_bits) : UnitW'(MinUnitBits);
     return est;
   endfunction
@@ -415,14 +423,26 @@ module udc_pred_bp
   estimate_t               new_est_q4;
   estimate_t               run_est_d4;
   estimate_t               run_est_q4;
+  estimate_t [NumComp-1:1] chroma_est_d4;
+  estimate_t [NumComp-1:1] chroma_est_q4;
 
   always_comb begin
     for (int c = 0; c < NumComp; c++) begin
-      map_est_d4[c] = estimate_terms(udc_shift(rc_bp_qp, c, (c != 0) && !ycbcr_q1),
-                                     (c == 0) ? MapModeBits : ChromaModeBits);
+      map_est_d4[c] = estimate_terms(
+        udc_shift(
+          rc_bp_qp, c, (c != 0) && !ycbcr_q1
+        ),
+        (c == 0) ? MapModeBits : ChromaModeBits,
+        1'b0,
+        c == 0
+      );
     end
-    new_est_d4 = estimate_terms(udc_shift(rc_bp_qp, 0, 1'b0), NewModeBits);
-    run_est_d4 = estimate_terms(udc_shift(rc_bp_qp, 0, 1'b0), RunModeBits - RunMargin);
+    for (int c = 1; c < NumComp; c++) begin
+      chroma_est_d4[c] =
+          estimate_terms(udc_shift(rc_bp_qp, c, !ycbcr_q1), ChromaModeBits, 1'b1, 1'b0);
+    end
+    new_est_d4 = estimate_terms(udc_shift(rc_bp_qp, 0, 1'b0), NewModeBits, 1'b1, 1'b1);
+    run_est_d4 = estimate_terms(udc_shift(rc_bp_qp, 0, 1'b0), RunModeBits - RunMargin, 1'b1, 1'b1);
   end
 
   always_ff @(posedge clk) begin
@@ -430,6 +450,7 @@ module udc_pred_bp
       map_est_q4 <= map_est_d4;
       new_est_q4 <= new_est_d4;
       run_est_q4 <= run_est_d4;
+      chroma_est_q4 <= chroma_est_d4;
     end
   end
 
@@ -438,9 +459,9 @@ module udc_pred_bp
 
   always_ff @(posedge clk) begin
     if (min_step_q[GroupPix-1]) begin
-      map_bits_q5 <= EstW'(unit_bits(map_largest_q4[0], map_est_q4[0])) +
-          EstW'(unit_bits(map_largest_q4[1], map_est_q4[1])) +
-          EstW'(unit_bits(map_largest_q4[2], map_est_q4[2]));
+      map_bits_q5 <= EstW'(unit_bits(map_largest_q4[0], map_est_q4[0], 1'b0)) +
+          EstW'(unit_bits(map_largest_q4[1], map_est_q4[1], 1'b0)) +
+          EstW'(unit_bits(map_largest_q4[2], map_est_q4[2], 1'b0));
     end
   end
 
@@ -469,8 +490,9 @@ module udc_pred_bp
 
   // A run continues the vector the previous decision gave BP to, and is entered after two
   // wins in a row with one vector. The run test E(Dbp, 7) <= Emap + 2 is taken as
-  // E(Dbp, 5) <= Emap, because max(5, 7 + 3z) - 2 = max(5, 5 + 3z). Group 0 of every line has
-  // no vector and loses, which clears the win and on at the line start.
+  // E(Dbp, 5) <= Emap, because a luma unit of 7 mode bits never falls to the 5-bit minimum.
+  // Group 0 of every line has no vector and loses, which clears the win and on at the line
+  // start.
   always_comb begin
     for (int k = 0; k < Candidates; k++) begin
       logic [EstW-1:0] chroma_bits;
@@ -478,10 +500,10 @@ module udc_pred_bp
       logic [EstW-1:0] new_bits;
       logic            same;
       logic            run;
-      chroma_bits = EstW'(unit_bits(cand_q3[k].largest[1], map_est_q4[1])) +
-          EstW'(unit_bits(cand_q3[k].largest[2], map_est_q4[2]));
-      run_bits = EstW'(unit_bits(cand_q3[k].largest[0], run_est_q4)) + chroma_bits;
-      new_bits = EstW'(unit_bits(cand_q3[k].largest[0], new_est_q4)) + chroma_bits;
+      chroma_bits = EstW'(unit_bits(cand_q3[k].largest[1], chroma_est_q4[1], 1'b1)) +
+          EstW'(unit_bits(cand_q3[k].largest[2], chroma_est_q4[2], 1'b1));
+      run_bits = EstW'(unit_bits(cand_q3[k].largest[0], run_est_q4, 1'b1)) + chroma_bits;
+      new_bits = EstW'(unit_bits(cand_q3[k].largest[0], new_est_q4, 1'b1)) + chroma_bits;
       same = cand_q3[k].rank.code == won_code_q;
       run = on_q && same;
       cand_won_d6[k] = run ? (run_bits <= map_bits_q5) : (new_bits <= map_bits_q5);

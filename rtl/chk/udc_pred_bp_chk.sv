@@ -91,14 +91,19 @@ module udc_pred_bp_chk
     return size;
   endfunction
 
-  // E(D, m): three units of three residuals and a prefix bit, each padded to 5 bits
+  // Three units of three residuals and a prefix, each padded to 5 bits. A MAP unit's prefix
+  // is one bit, and a BP unit's is coded against a predicted size of 0, so it takes z more bits,
+  // and one more in luma.
   function automatic int est_bits(input int largest[NumComp], input int shift[NumComp],
-                                  input int mode_bits);
+                                  input int mode_bits, input logic block);
     int total;
     total = 0;
     for (int c = 0; c < NumComp; c++) begin
+      int size;
       int unit;
-      unit = ((c == 0) ? mode_bits : 1) + 3 * est_size(largest[c], shift[c]);
+      size = est_size(largest[c], shift[c]);
+      unit = ((c == 0) ? mode_bits : 1) + 3 * size;
+      if (block) unit += size + ((c == 0 && size > 0) ? 1 : 0);
       total += (unit < MinUnitBits) ? MinUnitBits : unit;
     end
     return total;
@@ -183,9 +188,9 @@ module udc_pred_bp_chk
     end
     est.allowed = 1'b1;
     est.code = best_vector - BpMinVector;
-    est.run_bits = est_bits(largest_bp, shift, RunModeBits);
-    est.new_bits = est_bits(largest_bp, shift, NewModeBits);
-    est.map_bits = est_bits(largest_map, shift, MapModeBits);
+    est.run_bits = est_bits(largest_bp, shift, RunModeBits, 1'b1);
+    est.new_bits = est_bits(largest_bp, shift, NewModeBits, 1'b1);
+    est.map_bits = est_bits(largest_map, shift, MapModeBits, 1'b0);
     return est;
   endfunction
 
