@@ -179,12 +179,14 @@ The MAP residuals of group ``n - 2`` are formed from the window in the last step
 and reduced to their largest difference per component. The QP of group ``n - 2``
 (``rc_bp_qp``, 3 cycles after the group) arrives in that step and is turned into
 the estimate terms of each component: ``h(c)``, a mask of the bits at and above
-``s(c)``, and the constant ``m + 6 - 3 s(c)``. A unit's estimate is then
-``3 lead + m + 6 - 3 s(c)``, with ``lead`` the leading one of ``D + h(c)``, or
-``max(5, m)`` when ``D + h(c)`` has no bit at or above ``s(c)``. This needs one
-adder and a priority encoder per unit and no shifter. The adder is 14 bits
-wide, because ``D + h(c)`` of a 13-bit chroma sample reaches
-``2^13 - 2 + 2^11``. ``Emap`` is registered in the cycle after the last step.
+``s(c)``, and a constant. With ``lead`` the leading one of ``D + h(c)``, a MAP
+unit's estimate is ``3 lead + m + 6 - 3 s(c)``. A BP unit is coded against a
+predicted size of 0, so its prefix grows with its width, and its estimate is
+``4 lead + m + 8 - 4 s(c)``, plus 1 in luma. A unit whose ``D + h(c)`` has no
+bit at or above ``s(c)`` takes ``max(5, m)``. This needs one adder and a
+priority encoder per unit and no shifter. The adder is 14 bits wide, because
+``D + h(c)`` reaches ``2^13 - 1 + 2^11`` on a 13-bit chroma sample. ``Emap`` is
+registered in the cycle after the last step.
 
 In the next cycle both candidates are estimated with 12 mode bits for a new
 vector and with 5 for a running one while their SADs are compared. The run

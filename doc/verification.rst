@@ -134,10 +134,13 @@ is at least the mean with BP off and that no frame loses more than 0.5 dB.
 then codes BP frames from a new header.
 
 The figures below are the model's own bits, decoded by the model and scored
-by ffmpeg as ``dv/model/corpus_psnr.py`` does. The design's bits equal the
-model's in every frame of both tests, and the two runs print the same figures
-for the design, except the RGB corpus mean, which ``corpus_8bpp`` prints as
-43.36 dB.
+by ffmpeg as ``dv/model/corpus_psnr.py`` does. They were taken before the BP
+estimate counted the prefix of a unit coded against a predicted size of 0.
+With that estimate the design's bits equal the model's in every frame of both
+tests. ``bp_periodic`` prints the two ``periodic`` rows unchanged.
+``corpus_8bpp`` prints an RGB mean of 43.29 dB against 43.28 dB with BP off,
+with no group of the corpus coded in BP mode, and 36.69 dB for ``text``
+against 36.53 dB. The other rows were not run again.
 
 ==============  =======  =========  ==========  =========  ================
 Frame           History  BP on      BP off      BP groups  Full window
