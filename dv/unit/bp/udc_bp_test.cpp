@@ -403,9 +403,11 @@ void BpTest::coverage() {
     if (first_line_chosen_ == 0) missing.push_back("a BP decision on a first line");
     if (sc_.lines == Lines::Binary && vector_ties_ == 0) missing.push_back("equal costs of two vectors");
     if (sc_.lines != Lines::Periodic && estimate_ties_ == 0) missing.push_back("BP and MAP estimates equal");
-    if (new_lost_ == 0) missing.push_back("a new vector lost to its mode bits");
+    // The gate scenarios code short periodic lines, and the run cases are left to the others.
+    const bool run_cases = sc_.lines != Lines::Periodic || sc_.every_vector;
+    if (run_cases && new_lost_ == 0) missing.push_back("a new vector lost to its mode bits");
     if (sc_.lines != Lines::Periodic && run_kept_ == 0) missing.push_back("a run kept where a new vector would lose");
-    if (run_broken_ == 0) missing.push_back("a run broken by a changed vector");
+    if (run_cases && run_broken_ == 0) missing.push_back("a run broken by a changed vector");
     if (held_ == 0) missing.push_back("a win held back for entry");
   }
   if (gated_set && gated_ == 0) missing.push_back("decision held low by the set");
