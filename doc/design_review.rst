@@ -225,6 +225,12 @@ are what was shown. The decision itself held in every case.
      - Wording corrected.
      - none (text)
 
+The decision was changed again to weigh BP against MAP in estimated bits at
+the QP of group ``n - 2`` in place of the bias, with the two-win entry kept
+and a running vector charged the repeat code less a margin of 2 bits, and BP
+units were given a predicted size of 0. ``QPbp`` and ``maxSe`` did not
+change. The new decision has not yet been worked through by a reviewer.
+
 Faults found while building
 ---------------------------
 

@@ -168,17 +168,47 @@ Block prediction
 front end the decision for each group ``BpDecLatency`` (1) cycle after the
 group, from a register. It keeps 36 source pixels of the line in flops. Over the
 three cycles after group ``n - 2`` arrives it compares one pixel per cycle with
-the source history and sums the 30 vector costs with carry-save adders, forms
-the MAP cost from the window, and two cycles later stores the decision in one of
-two slots by group parity. The QP of group ``n - 2`` (``rc_bp_qp``, 3 cycles
-after the group) sets the bias, which is taken off the MAP cost in the cycle
-of the last step. Three flops (``won_q``, ``won_code_q``, ``on_q``) carry the
-outcome of the previous group for the entry rule and change only when a
-decision is stored. They need no clear at a line start, because group 0 has no
-allowed vector and never wins. Group ``n`` arrives at least 6 cycles after group
-``n - 2`` and reads its slot. ``use_bp`` is low without ``bp_en``, outside 4:4:4
-and for ``k < 2``. The loop decides the ``10 111`` repeat, because only groups
-coded in BP mode set the line's last vector.
+the source history for ten vectors at a time. Each vector's SAD is summed with
+carry-save adders. Its nine differences, each a ones' complement and a sign so
+that ``D = ones + sign`` needs no incrementer, are registered beside the SAD,
+and the largest difference of each component is taken in the next cycle, in
+front of the running minimum. Taken beside the adders, the compares loaded the
+SAD path past its target. The running minimum keeps two candidates ordered by
+SAD and then by vector, and the three largest differences travel with each of
+them.
+
+The MAP residuals of group ``n - 2`` are formed from the window in the last step
+and reduced to their largest difference per component. The QP of group ``n - 2``
+(``rc_bp_qp``, 3 cycles after the group) arrives in that step and is turned into
+the estimate terms of each component: ``h(c)``, a mask of the bits at and above
+``s(c)``, and a constant. With ``lead`` the leading one of ``D + h(c)``, a MAP
+unit's estimate is ``3 lead + m + 6 - 3 s(c)``. A BP unit is coded against a
+predicted size of 0, so its prefix grows with its width, and its estimate is
+``4 lead + m + 8 - 4 s(c)``, plus 1 in luma. A unit whose ``D + h(c)`` has no
+bit at or above ``s(c)`` takes ``max(5, m)``. This needs one adder and a
+priority encoder per unit and no shifter. The adder is 14 bits wide, because
+``D + h(c)`` reaches ``2^13 - 1 + 2^11`` on a 13-bit chroma sample. ``Emap`` is
+registered in the cycle after the last step.
+
+In the next cycle both candidates are estimated with 12 mode bits for a new
+vector and with 5 for a running one while their SADs are compared. The run
+test ``E(Dbp, 7) <= Emap + 2`` is the same as ``E(Dbp, 5) <= Emap``, because
+a luma unit of 7 mode bits never falls to the 5-bit minimum, so the margin
+costs no adder. Three flops carry the previous decision of the line: the win
+(``won_q``), the best vector (``won_code_q``) and ``on_q``, which is set when
+that decision gave BP. A candidate continues a run when ``on_q`` is set and its
+vector equals ``won_code_q``, and that picks its estimate against ``Emap``. The
+better candidate's win gives BP when ``on_q`` is set or when ``won_q`` is set
+with the same vector, which is the entry after two wins. The three flops change
+only when a decision is stored, whatever mode group ``n`` is then coded in.
+They need no clear at a line start, because group 0 has no allowed vector, and
+its decision clears the win and ``on_q``.
+
+The decision, ``use_bp`` and the vector, is stored in one of two slots by group
+parity. Group ``n`` arrives at least 6 cycles after group ``n - 2`` and reads
+its slot. ``use_bp`` is low without ``bp_en``, outside 4:4:4 and for
+``k < 2``. The loop decides the ``10 111`` repeat, because only groups coded in
+BP mode set the line's last vector.
 
 The decision does not see the group's own QP, which arrives only at the loop
 entry. The loop registers ``QP >= BpMinQp`` (6) from the rate controller's
@@ -186,7 +216,8 @@ answer (``rc_loop_qp``), beside the entry registers of the same group. Below
 it the loop drops ``use_bp``, restores the ``P = a`` flag of MAP, and a mux
 after the left select takes the last pixel of the previous group as the left
 neighbour, in place of the BP reference the front end selected. That mux is
-the only addition to the loop's first cycle.
+the only addition to the loop's first cycle. The same registered flag clears the
+predicted size of a BP group's units (``pse = 0``) beside the line-start clear.
 
 Index colour history
 ~~~~~~~~~~~~~~~~~~~~

@@ -25,13 +25,39 @@ module udc_pred_bp
   localparam int unsigned LumaW = InSampleW;
   localparam int unsigned SadW = SampleW + 3;
   localparam int unsigned TermW = SampleW + 2;
-  localparam int unsigned MarginW = SadW + 1;
-  localparam int unsigned BiasSteps = 16;  // luma quantization steps
+  localparam int unsigned RoundW = SampleW + 1;
+  localparam int unsigned UnitW = 7;  // estimated bits of one unit, up to 69
+  localparam int unsigned EstW = 8;  // estimated bits of a group, up to 183
+  localparam int unsigned MapModeBits = 2;  // flag and MAP prefix
+  localparam int unsigned NewModeBits = 12;  // flag, 10 110, vector and prefix
+  localparam int unsigned RunModeBits = 7;  // flag, 10 111 and prefix
+  localparam int unsigned RunMargin = 2;  // bits a running vector may lose to MAP
+  localparam int unsigned ChromaModeBits = 1;  // chroma prefix
+
+  // A largest difference D kept as the ones' complement of a difference and its sign, so that
+  // D = ones + sign. Comparing the pair orders by D, and an equal D either way gives the same D.
+  typedef struct packed {
+    logic [SampleW-1:0] ones;
+    logic               sign;
+  } largest_t;
 
   typedef struct packed {
     logic [SadW-1:0]      sad;
     logic [BpVectorW-1:0] code;
+  } rank_t;
+
+  typedef struct packed {
+    rank_t                  rank;
+    largest_t [NumComp-1:0] largest;
   } cost_t;
+
+  // Bit estimate terms of a component at the QP of the group
+  typedef struct packed {
+    logic [RoundW-1:0] half;        // h(c)
+    logic [RoundW-1:0] upper;       // bits at and above s(c)
+    logic [UnitW-1:0]  offset;      // bits of a nonzero unit less 3 or 4 times the leading one
+    logic [UnitW-1:0]  floor_bits;
+  } estimate_t;
 
   typedef struct packed {
     logic [SadW-1:0] sum;
@@ -45,7 +71,60 @@ module udc_pred_bp
 
   // Lower cost wins, and the lower vector on a tie.
   function automatic cost_t cost_min(input cost_t x, input cost_t y);
-    return (y < x) ? y : x;
+    return (y.rank < x.rank) ? y : x;
+  endfunction
+
+  // largest of three, by three compares side by side and an AND-OR select
+  function automatic largest_t largest_of(input largest_t [GroupPix-1:0] diff);
+    logic                    first_ge_second;
+    logic                    first_ge_third;
+    logic                    second_ge_third;
+    logic     [GroupPix-1:0] pick;
+    largest_t                largest;
+    first_ge_second = diff[0] >= diff[1];
+    first_ge_third = diff[0] >= diff[2];
+    second_ge_third = diff[1] >= diff[2];
+    pick[0] = first_ge_second && first_ge_third;
+    pick[1] = !first_ge_second && second_ge_third;
+    pick[2] = !pick[0] && !pick[1];
+    largest = '0;
+    for (int j = 0; j < GroupPix; j++) begin
+      largest = largest | (pick[j] ? diff[j] : '0);
+    end
+    return largest;
+  endfunction
+
+  // Estimated unit bits from the leading one of D + h without a shifter, since
+  // z = lead - s + 2 whenever D + h reaches 2^s. A MAP unit takes max(5, m + 3z) and a BP
+  // unit, whose prefix is coded against a predicted size of 0, max(5, m + 4z + 1) in luma and
+  // max(5, 1 + 4z) in chroma, so block units scale the leading one by 4.
+  function automatic logic [UnitW-1:0] unit_bits(input largest_t largest, input estimate_t est,
+                                                 input logic block);
+    logic [RoundW-1:0] rounded;
+    logic [ UnitW-1:0] scaled;
+    rounded = RoundW'(largest.ones) + est.half + RoundW'(largest.sign);
+    scaled  = '0;
+    for (int k = 0; k < RoundW; k++) begin
+      if (rounded[k] && ((rounded >> (k + 1)) == '0)) begin
+        scaled = scaled | (block ? UnitW'(4 * k) : UnitW'(3 * k));
+      end
+    end
+    return ((rounded & est.upper) != '0) ? scaled + est.offset : est.floor_bits;
+  endfunction
+
+  function automatic estimate_t estimate_terms(input logic [ShiftW-1:0] shift,
+                                               input int unsigned mode_bits, input logic block,
+                                               input logic luma);
+    estimate_t est;
+    est.half  = (shift == '0) ? '0 : RoundW'(1) << (shift - ShiftW'(1));
+    est.upper = {RoundW{1'b1}} << shift;
+    if (block) begin
+      est.offset = UnitW'(mode_bits + 8) + UnitW'(luma) - UnitW'(4) * UnitW'(shift);
+    end else begin
+      est.offset = UnitW'(mode_bits + 6) - UnitW'(3) * UnitW'(shift);
+    end
+    est.floor_bits = (mode_bits > MinUnitBits) ? UnitW'(mode_bits) : UnitW'(MinUnitBits);
+    return est;
   endfunction
 
   // 3:2 compressor whose carry word takes a spare bit at its bottom
@@ -91,6 +170,7 @@ module udc_pred_bp
   udc_pixel_t [  GroupPix-1:0] pix_q1;
   logic       [NumVectors-1:0] allowed_q1;
   logic                        first_line_q1;
+  logic                        ycbcr_q1;
   logic                        parity_q1;
 
   assign cfg_d1 = cfg_sets[ife_bp_group.tag.set_id];
@@ -109,6 +189,7 @@ module udc_pred_bp
       pix_q1        <= ife_bp_group.pix;
       allowed_q1    <= allowed_d1;
       first_line_q1 <= ife_bp_group.tag.first_line;
+      ycbcr_q1      <= cfg_d1.ycbcr;
       parity_q1     <= ife_bp_group.tag.group[0];
     end
   end
@@ -160,10 +241,12 @@ module udc_pred_bp
   // VECTOR COSTS
   // Slot m takes vector 5 + 3m - s at step s, so that pixel j always compares with
   // hist_q[4 + 3m - j] and the history needs no select.
-  logic [StepVectors-1:0]           step_allowed_d2;
-  logic [StepVectors-1:0][SadW-1:0] sum_d2;
-  logic [StepVectors-1:0]           step_allowed_q2;
-  logic [StepVectors-1:0][SadW-1:0] sum_q2;
+  logic     [StepVectors-1:0]                            step_allowed_d2;
+  logic     [StepVectors-1:0][   SadW-1:0]               sum_d2;
+  largest_t [StepVectors-1:0][NumComp-1:0][GroupPix-1:0] diff_d2;
+  logic     [StepVectors-1:0]                            step_allowed_q2;
+  logic     [StepVectors-1:0][   SadW-1:0]               sum_q2;
+  largest_t [StepVectors-1:0][NumComp-1:0][GroupPix-1:0] diff_q2;
 
   always_comb begin
     step_allowed_d2 = '0;
@@ -193,22 +276,29 @@ module udc_pred_bp
           sign[NumComp*j+c] = diff[DiffW-1];
           ones[NumComp*j+c] = diff[SampleW-1:0] ^ {SampleW{diff[DiffW-1]}};
         end
+        for (int c = 0; c < NumComp; c++) begin
+          diff_d2[m][c][j].ones = ones[NumComp*j+c];
+          diff_d2[m][c][j].sign = sign[NumComp*j+c];
+        end
       end
       sum_d2[m] = abs_sum(ones, sign);
     end
   end
 
+  // The differences are registered and reduced to their largest in the next cycle, which
+  // keeps the compares off the SAD path.
   always_ff @(posedge clk) begin
     if (step_q != '0) begin
       step_allowed_q2 <= step_allowed_d2;
       sum_q2          <= sum_d2;
+      diff_q2         <= diff_d2;
     end
   end
 
   // RUNNING MINIMUM
   // Steps interleave the vectors, so costs are ordered by cost and then by vector. Two
   // candidates are kept instead of one, which saves a comparator level per step, and the
-  // decision picks between them.
+  // decision picks between them. The largest differences ride along with each cost.
   localparam int unsigned Candidates = 2;
   localparam int unsigned TreeCosts = StepVectors + Candidates;
 
@@ -222,11 +312,14 @@ module udc_pred_bp
       cost_d3[k] = min_step_q[0] ? '1 : cand_q3[k];
     end
     for (int m = 0; m < StepVectors; m++) begin
-      cost_d3[Candidates+m].sad  = sum_q2[m] | {SadW{!step_allowed_q2[m]}};
-      cost_d3[Candidates+m].code = '0;
+      cost_d3[Candidates+m].rank.sad  = sum_q2[m] | {SadW{!step_allowed_q2[m]}};
+      cost_d3[Candidates+m].rank.code = '0;
+      for (int c = 0; c < NumComp; c++) begin
+        cost_d3[Candidates+m].largest[c] = largest_of(diff_q2[m][c]);
+      end
       for (int s = 0; s < GroupPix; s++) begin
         if (min_step_q[s]) begin
-          cost_d3[Candidates+m].code = BpVectorW'(GroupPix * m + GroupPix - 1 - s);
+          cost_d3[Candidates+m].rank.code = BpVectorW'(GroupPix * m + GroupPix - 1 - s);
         end
       end
     end
@@ -256,12 +349,11 @@ module udc_pred_bp
   // The window is registered as it arrives and used at the last step, when the left neighbour
   // x(i - 1) is hist_q[2]. For pixel j, b is window entry j + 2 and cc is entry j + 1. x - P is
   // x - a, x - b or x - b + cc - a, as in the loop, and fits 13 bits and a sign.
-  udc_pixel_t [      GroupPix:0]              window_q3;
-  logic       [GroupSamples-1:0][SampleW-1:0] map_ones_d4;
-  logic       [GroupSamples-1:0]              map_sign_d4;
-  logic       [GroupSamples-1:0][SampleW-1:0] map_ones_q4;
-  logic       [GroupSamples-1:0]              map_sign_q4;
-  logic                                       parity_q4;
+  udc_pixel_t [ GroupPix:0] window_q3;
+  largest_t   [NumComp-1:0] map_largest_d4;
+  largest_t   [NumComp-1:0] map_largest_q4;
+  logic                     any_allowed_q4;
+  logic                     parity_q4;
 
   always_ff @(posedge clk) begin
     if (lbuf_bp_above_valid) begin
@@ -270,8 +362,9 @@ module udc_pred_bp
   end
 
   always_comb begin
-    for (int j = 0; j < GroupPix; j++) begin
-      for (int c = 0; c < NumComp; c++) begin
+    for (int c = 0; c < NumComp; c++) begin
+      largest_t [GroupPix-1:0] diff;
+      for (int j = 0; j < GroupPix; j++) begin
         logic       [SampleW-1:0] x;
         logic       [SampleW-1:0] a;
         logic       [SampleW-1:0] b;
@@ -305,46 +398,87 @@ module udc_pred_bp
         end else begin
           resid = grad;
         end
-        map_sign_d4[NumComp*j+c] = resid[TermW-1];
-        map_ones_d4[NumComp*j+c] = resid[SampleW-1:0] ^ {SampleW{resid[TermW-1]}};
+        diff[j].sign = resid[TermW-1];
+        diff[j].ones = resid[SampleW-1:0] ^ {SampleW{resid[TermW-1]}};
       end
+      map_largest_d4[c] = largest_of(diff);
     end
   end
 
+  // A group at k = 0 has no allowed vector and never wins.
   always_ff @(posedge clk) begin
     if (step_q[GroupPix-1]) begin
-      map_ones_q4 <= map_ones_d4;
-      map_sign_q4 <= map_sign_d4;
-      parity_q4   <= parity_q1;
+      map_largest_q4 <= map_largest_d4;
+      any_allowed_q4 <= allowed_q1[0];
+      parity_q4      <= parity_q1;
     end
   end
 
-  // MAP MARGIN
-  // The QP of the group arrives two cycles after its request, before the last step.
-  logic [   SadW-1:0] bias_q4;
-  logic [MarginW-1:0] map_margin_q5;
+  // ESTIMATE TERMS
+  // The QP of the group arrives three cycles after it, before its last step, and its terms
+  // hold until the decision because the next group of the line is three cycles behind.
+  estimate_t [NumComp-1:0] map_est_d4;
+  estimate_t [NumComp-1:0] map_est_q4;
+  estimate_t               new_est_d4;
+  estimate_t               new_est_q4;
+  estimate_t               run_est_d4;
+  estimate_t               run_est_q4;
+  estimate_t [NumComp-1:1] chroma_est_d4;
+  estimate_t [NumComp-1:1] chroma_est_q4;
+
+  always_comb begin
+    for (int c = 0; c < NumComp; c++) begin
+      map_est_d4[c] = estimate_terms(
+        udc_shift(
+          rc_bp_qp, c, (c != 0) && !ycbcr_q1
+        ),
+        (c == 0) ? MapModeBits : ChromaModeBits,
+        1'b0,
+        c == 0
+      );
+    end
+    for (int c = 1; c < NumComp; c++) begin
+      chroma_est_d4[c] =
+          estimate_terms(udc_shift(rc_bp_qp, c, !ycbcr_q1), ChromaModeBits, 1'b1, 1'b0);
+    end
+    new_est_d4 = estimate_terms(udc_shift(rc_bp_qp, 0, 1'b0), NewModeBits, 1'b1, 1'b1);
+    run_est_d4 = estimate_terms(udc_shift(rc_bp_qp, 0, 1'b0), RunModeBits - RunMargin, 1'b1, 1'b1);
+  end
 
   always_ff @(posedge clk) begin
     if (rc_bp_qp_valid) begin
-      bias_q4 <= SadW'(BiasSteps) << (rc_bp_qp >> 1);
+      map_est_q4 <= map_est_d4;
+      new_est_q4 <= new_est_d4;
+      run_est_q4 <= run_est_d4;
+      chroma_est_q4 <= chroma_est_d4;
     end
   end
 
+  // MAP ESTIMATE
+  logic [EstW-1:0] map_bits_q5;
+
   always_ff @(posedge clk) begin
     if (min_step_q[GroupPix-1]) begin
-      map_margin_q5 <= MarginW'(abs_sum(map_ones_q4, map_sign_q4)) - MarginW'(bias_q4);
+      map_bits_q5 <= EstW'(unit_bits(map_largest_q4[0], map_est_q4[0], 1'b0)) +
+          EstW'(unit_bits(map_largest_q4[1], map_est_q4[1], 1'b0)) +
+          EstW'(unit_bits(map_largest_q4[2], map_est_q4[2], 1'b0));
     end
   end
 
   // DECISION
-  logic                  done_q5;
-  cost_t                 best_d6;
-  logic                  won_d6;
-  logic                  enter_d6;
-  slot_t                 slot_write_d6;
-  logic                  won_q;
-  logic                  on_q;
-  logic  [BpVectorW-1:0] won_code_q;
+  // Both candidates are estimated before the better one is known, to keep the SAD compare
+  // off the estimate path.
+  logic                   done_q5;
+  logic                   pick_d6;
+  logic  [ BpVectorW-1:0] best_code_d6;
+  logic  [Candidates-1:0] cand_won_d6;
+  logic  [Candidates-1:0] cand_use_d6;
+  logic                   won_d6;
+  logic                   use_d6;
+  slot_t                  slot_write_d6;
+  logic                   won_q;
+  logic                   on_q;
+  logic  [ BpVectorW-1:0] won_code_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,14 +488,35 @@ module udc_pred_bp
     end
   end
 
-  assign best_d6 = cost_min(cand_q3[0], cand_q3[1]);
-  assign won_d6 = !map_margin_q5[MarginW-1] && (best_d6.sad < map_margin_q5[SadW-1:0]);
+  // A run continues the vector the previous decision gave BP to, and is entered after two
+  // wins in a row with one vector. The run test E(Dbp, 7) <= Emap + 2 is taken as
+  // E(Dbp, 5) <= Emap, because a luma unit of 7 mode bits never falls to the 5-bit minimum.
+  // Group 0 of every line has no vector and loses, which clears the win and on at the line
+  // start.
+  always_comb begin
+    for (int k = 0; k < Candidates; k++) begin
+      logic [EstW-1:0] chroma_bits;
+      logic [EstW-1:0] run_bits;
+      logic [EstW-1:0] new_bits;
+      logic            same;
+      logic            run;
+      chroma_bits = EstW'(unit_bits(cand_q3[k].largest[1], chroma_est_q4[1], 1'b1)) +
+          EstW'(unit_bits(cand_q3[k].largest[2], chroma_est_q4[2], 1'b1));
+      run_bits = EstW'(unit_bits(cand_q3[k].largest[0], run_est_q4, 1'b1)) + chroma_bits;
+      new_bits = EstW'(unit_bits(cand_q3[k].largest[0], new_est_q4, 1'b1)) + chroma_bits;
+      same = cand_q3[k].rank.code == won_code_q;
+      run = on_q && same;
+      cand_won_d6[k] = run ? (run_bits <= map_bits_q5) : (new_bits <= map_bits_q5);
+      cand_use_d6[k] = cand_won_d6[k] && (on_q || (won_q && same));
+    end
+  end
 
-  // BP is entered after two wins in a row with one vector and left at the first loss.
-  // Group 0 of every line has no vector and loses, which clears the state.
-  assign enter_d6 = won_d6 && won_q && (best_d6.code == won_code_q);
-  assign slot_write_d6.use_bp = won_d6 && (on_q || enter_d6);
-  assign slot_write_d6.code = best_d6.code;
+  assign pick_d6 = cand_q3[1].rank < cand_q3[0].rank;
+  assign best_code_d6 = pick_d6 ? cand_q3[1].rank.code : cand_q3[0].rank.code;
+  assign won_d6 = any_allowed_q4 && cand_won_d6[pick_d6];
+  assign use_d6 = any_allowed_q4 && cand_use_d6[pick_d6];
+  assign slot_write_d6.use_bp = use_d6;
+  assign slot_write_d6.code = best_code_d6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,8 +525,8 @@ module udc_pred_bp
       won_code_q <= '0;
     end else if (done_q5) begin
       won_q      <= won_d6;
-      on_q       <= slot_write_d6.use_bp;
-      won_code_q <= best_d6.code;
+      on_q       <= use_d6;
+      won_code_q <= best_code_d6;
     end
   end
 

@@ -230,6 +230,11 @@ struct Parser {
         else if (w[i] == "first_groups") run().measure_first_groups = true;
         else if (w[i] == "joins") run().measure_joins = true;
         else if (w[i].rfind("target=", 0) == 0) run().psnr_target = std::stod(w[i].substr(7));
+        else if (w[i].rfind("bp_gain=", 0) == 0) run().bp_targets.gain = std::stod(w[i].substr(8));
+        else if (w[i] == "bp_above") run().bp_targets.above = true;
+        else if (w[i].rfind("bp_share=", 0) == 0) run().bp_targets.share = std::stod(w[i].substr(9));
+        else if (w[i] == "bp_mean") run().bp_targets.mean = true;
+        else if (w[i].rfind("bp_loss=", 0) == 0) run().bp_targets.loss = std::stod(w[i].substr(8));
         else throw std::runtime_error("unknown measurement " + w[i]);
       }
     } else if (cmd == "expect") {
