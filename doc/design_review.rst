@@ -229,7 +229,92 @@ The decision was changed again to weigh BP against MAP in estimated bits at
 the QP of group ``n - 2`` in place of the bias, with the two-win entry kept
 and a running vector charged the repeat code less a margin of 2 bits, and BP
 units were given a predicted size of 0. ``QPbp`` and ``maxSe`` did not
-change. The new decision has not yet been worked through by a reviewer.
+change. Two reviewers with no part in the change read the specification, one
+its first form (no entry rule, runs charged as MAP) and one its final form
+with the reference model, and worked through it a vector that changes between
+groups ``n - 3``, ``n - 2`` and ``n``, line starts inside the window
+(``k`` from 2 to 13) and short last groups (L = 16, 20, 52), QP at and just
+below ``QPbp`` at 8, 10 and 12 bits against ``maxSe``, the overflow
+guarantee and the mux's minimum unit length, BP on the first line and the
+first group of a slice, and the repeat code after ICH, midpoint and
+below-floor groups. ``maxSe``, the overflow guarantee and the mux rules held
+for every BP unit. The rows below are what was shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - The estimate charged every unit a one-bit prefix, but a BP unit is
+       coded against a predicted size of 0, so its prefix grows with its
+       width. 10-bit RGB, QP 6, a running vector with exact luma and a chroma
+       difference of 1,008 for both predictors: the estimate let BP win at
+       51 against 51, while BP takes 65 bits and MAP 49.
+     - medium
+     - The BP estimate counts ``4 z`` per unit and one more bit for a luma
+       unit of nonzero size. With it no RGB frame of ``corpus_8bpp`` codes
+       below its BP-off figure in the model.
+     - ``unit/bp`` (decisions against the model), ``corpus_8bpp``,
+       ``bp_periodic``
+   * - E2
+     - ``D + h`` needs 14 bits and the width table implied 13. 12-bit RGB,
+       Co 8,191 against 1 at QP 2: a 13-bit sum wraps to 0 and gives
+       ``z = 0`` in place of 13, which flips the win.
+     - medium
+     - The width table lists ``D + h`` at 14 bits, and the design's sum is
+       14 bits wide.
+     - not yet covered by a directed saturated-edge case; ``unit/bp``
+       checks every decision against the model at 12 bpc
+   * - E3
+     - On a flat area after a run, the running vector wins the tie
+       ``E(0, 7) = 17 <= 15 + 2``, and each group takes 7 bits of substream 0
+       where MAP takes the 5-bit minimum.
+     - low
+     - None. The margin keeps an exact vector in use where MAP's quantized
+       residuals are 0 at a high QP, and the specification states its cost.
+     - ``bp_periodic`` (gain), ``corpus_8bpp`` (no frame below BP off)
+   * - E4
+     - The group syntax said ``10 111`` is not allowed when no earlier group
+       "used BP", while the decision's "uses BP" includes groups chosen below
+       ``QPbp`` and coded with MAP. Groups 4 and 5 chosen with v = 3 at QP 5
+       and group 6 at QP 6: the encoder codes ``10 110`` and the vector, and
+       a decoder reading the syntax the decision's way could accept
+       ``10 111``.
+     - low
+     - The syntax names the last group of the line coded in BP mode, and
+       the size-prediction rule reads "``ps(c)`` becomes its ``rsize``".
+     - every test's comparison of the model's bytes with the design's
+   * - E5
+     - A running group after a group chosen below ``QPbp`` with another
+       vector is charged the 7-bit repeat code but codes ``10 110`` and its
+       vector (12 bits).
+     - low
+     - The specification states that the 7 bits assume the repeat code. The
+       decision stays exactly defined.
+     - ``unit/bp``, ``bp_periodic``
+   * - E6
+     - The padded pixels of a short last group are predicted like real ones.
+       Width 52, period-3 content: on line 0 BP predicts the real pixel
+       exactly but misses the padded ones, and the group is coded in
+       midpoint mode at 52 bits where a residual of 0 on the padding would
+       give 17.
+     - low
+     - None yet. Coding the padding with residual 0 is an encoder decision
+       that would change the model and the design together.
+     - not yet covered
+   * - E7
+     - The specification does not say what a decoder does with a BP vector
+       that reaches before the line start (``i - v < 0``). Only a stream that
+       breaks the rule is affected.
+     - low
+     - None yet. The encoder never sends such a vector, and the model's
+       decoder does not reject it.
+     - not yet covered
 
 Faults found while building
 ---------------------------
