@@ -1091,10 +1091,11 @@ driven X. The testbench then:
   every output beat with the model (the bytes within ``tkeep``, ``tkeep``,
   ``tlast`` and ``tuser``).
 
-On the current RTL the netlist has 918,096 cells and 76 macros (24
-``fakeram7_128x64`` and 52 ``fakeregfile_128x64``). Icarus compiled it in
-97 s with a peak of 8.2 GB, and the 943 cycles ran in 443 s with 3.4 GB, on
-a shared eight-core machine under heavy load. Every beat matched and no
+On the RTL of this release the netlist has 931,590 cells, with the slice
+core mapped once and instantiated four times, so Icarus reads 37 macro
+instantiations. Icarus compiled it in 147 s with a peak of 8.4 GB, and the
+938 cycles ran in 644 s with 3.5 GB, on a shared eight-core machine under
+load. Every beat matched and no
 control output was X or Z, as the README's results table gives. The
 testbench fails on one changed expected byte, and on a stub netlist whose
 ``pslverr`` comes from a flop without reset.
