@@ -33,7 +33,10 @@ UDC_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
 export ADDITIONAL_LEFS = $(foreach macro,$(UDC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UDC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# Every signal pin of a macro sits on one side edge. Five microns there give a cell-free strip
+# with an M3 track for each of the 138 pins of a fakeram7_128x64 and keep the placer from
+# facing a pin edge into a 4 um channel, as it did at two. The top and bottom edges have no pins.
+export MACRO_PLACE_HALO = 5 2
 
 # FLOORPLAN
 # The packetizer has about 1,800 port bits for 5,000 cells, and at 40% its die edge is too
@@ -41,3 +44,9 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
+
+# PLACEMENT
+# The target density is a tenth of the way from the evenly spread density of the cells to full,
+# in place of the platform's fixed 60%, which ignores the core utilization above. At 60% the
+# cells filled only part of the core, and the router left M2 end-of-line violations there.
+export PLACE_DENSITY_LB_ADDON = 0.10
