@@ -125,17 +125,18 @@ accepts or offers a transfer. Every register returns to its reset value, no
 configuration is valid, and a frame in progress is dropped. After reset the
 input waits for a ``tuser`` beat (other beats are accepted and dropped) and the
 output starts with a new header. An APB access or an input beat in the first
-cycle after the release is served normally.
+cycle after the synchronized release is served normally.
 
 Registers
 ---------
 
 Registers are 32 bits at word-aligned byte addresses. Every access completes
 without wait states: ``pready`` is high in the first cycle of the access phase.
-During reset ``pready`` stays low, and an access held across the release
-completes in the second cycle after it. Writes honour ``pstrb``. ``pslverr`` is raised, and the access has no effect, for an
-unmapped address, an address that is not word aligned, and a write to a
-read-only register. Reads of reserved bits return 0.
+During reset ``pready`` stays low, and an access held across the synchronized
+release completes in the second cycle after it. Writes honour ``pstrb``.
+``pslverr`` is raised, and the access has no effect, for an unmapped address, an
+address that is not word aligned, and a write to a read-only register. Reads of
+reserved bits return 0.
 
 =======  ===============  ======  =========================================
 Offset   Name             Access  Purpose
@@ -186,8 +187,7 @@ Register           Bits    Field                  Reset   Meaning
                                                           3 error
                    11:8    ``CODE``               0       status code of the last
                                                           finished derivation
-                   16      ``READY``              0       a valid set waits for the
-                                                          next start of frame
+                   16      ``READY``              0       a ready set exists
                    17      ``SET0_BUSY``          0       active set 0 in use
                    18      ``SET1_BUSY``          0       active set 1 in use
 ``IRQ_STATUS``     0       ``FRAMING``            0       framing error
@@ -269,14 +269,16 @@ packet was sent, and ``FRAME_COUNT`` counts such frames, wrapping at 2^32.
 Configuration sets
 ------------------
 
-Software writes the pending registers (``CTRL`` to ``THRESH3``) and then writes
-1 to ``COMMIT``. The commit copies every pending register into the committed
-snapshot and starts the derivation on it, and ``CFG_STATE`` reads busy. The
-derivation takes ``Tderive`` cycles (see below). It ends valid, and the snapshot becomes
-the ready set that the next start of frame will take, or it ends with the
-first failing status code, and the older ready set, if any, stays ready.
-Pending registers can be written at any time and never touch the snapshot or
-the ready set.
+Software writes the pending registers (those marked pending in the register
+table) and then writes 1 to ``COMMIT``. The commit copies every pending register
+into the committed snapshot and starts the derivation on it, and ``CFG_STATE``
+reads busy. The derivation takes ``Tderive`` cycles (see below). It ends valid,
+and the snapshot becomes the ready set that the next start of frame will take,
+or it ends with the first failing status code, and the older ready set, if any,
+stays ready. A commit while a derivation runs discards that derivation, which
+publishes nothing. Pending registers can be written at any time and never touch
+the snapshot or the ready set. The ready set is taken by every later start of
+frame until a newer derivation ends valid, so ``READY`` stays 1 until reset.
 
 A start of frame takes the ready set into one of two active sets, and the set
 stays with its frame until the frame's last packet has been sent. A frame is
