@@ -583,7 +583,8 @@ Value           Rule
 ``X``           ``A x (W + maxSe - 1)``
 ``M``           ``ceil((W + maxSe - 1) / 5) + 3``
 ``Xs``          ``ceil(X / rq)``
-``Smin``        ``max over group types of Smax(QPmax, n)``, must not exceed ``rq``
+``Smin``        largest ``Smax(QPmax, n)`` over the groups of the picture, must
+                not exceed ``rq``
 ``dlim``        deal admission limit, ``ceil((m - 1) x L / m) + 8`` pixels
 ``Dmax``        ``2 x L + 128`` cycles
 ``Drb0``        the largest value of ``Drb`` for which ``D <= Dmax`` with ``J = 0``
@@ -602,6 +603,10 @@ deal buffer to output port. ``Rphys = 32,768`` bits is the physical rate buffer
 of a slice core. ``Bint = 8 x ceil((m - 1) x chunk_size / m)`` is the
 interleave backlog a column can build while earlier columns of the same line
 are sent.
+
+``Smin`` is 17 bits at every depth. It is 27 bits when a group of the picture
+codes two chroma units, which happens in 4:2:2 with an odd ``G`` and in 4:2:0
+with an odd ``G`` and an odd ``pic_height``.
 
 The credit is taken only from the slack of ``K`` above ``max(1, Xs)``, so a
 configuration that is valid with ``J = 0`` stays valid. Since
@@ -767,10 +772,11 @@ which is ``rs`` of ``u`` taken as a positive quantized residual. With
 
     Emap = max(5, 2 + 3 z(0)) + max(5, 1 + 3 z(1)) + max(5, 1 + 3 z(2))
 
-It counts three residuals and a one-bit prefix per unit, the flatness flag
-and mode bit in substream 0, and the 5-bit minimum unit length. A BP unit is
-coded against a predicted size of 0, so its prefix grows with its width. With
-``z(c) = z(D(c), c)`` and ``m`` mode bits in substream 0 the BP estimate is::
+It counts three residuals and a one-bit prefix per unit, the flatness flag in
+substream 0, and the 5-bit minimum unit length. The luma prefix bit of MAP is
+also its mode bit. A BP unit is coded against a predicted size of 0, so its
+prefix grows with its width. With ``z(c) = z(D(c), c)`` and ``m`` mode bits in
+substream 0 the BP estimate is::
 
     E(D, m) = max(5, m + 4 z(0) + (z(0) > 0 ? 1 : 0))
               + max(5, 1 + 4 z(1)) + max(5, 1 + 4 z(2))
