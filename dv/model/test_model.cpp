@@ -943,6 +943,26 @@ void test_round_trips() {
     report("decode_rejects_header", !udc::decode(bad.data(), bad.size()).ok &&
                                         udc::decode(enc.stream.data(), enc.stream.size()).ok);
   }
+
+  // decoder rejects a credit moved into Drb, with Drb + J and K consistent
+  {
+    udc::Config cfg = base_config(256, 4, 16, 4, 10, udc::kChroma444, false, 128);
+    const udc::EncodeResult enc = udc::encode(cfg, make_picture(cfg, Content::Gradient, 6));
+    std::vector<uint8_t> bad = enc.stream;
+    const int drb = bad[18] | (bad[19] << 8);
+    const int k = bad[20] | (bad[21] << 8);
+    const int credit = bad[26];
+    bad[18] = static_cast<uint8_t>(drb + credit);
+    bad[19] = static_cast<uint8_t>((drb + credit) >> 8);
+    bad[20] = static_cast<uint8_t>(k + credit);
+    bad[21] = static_cast<uint8_t>((k + credit) >> 8);
+    bad[26] = 0;
+    const udc::DecodeResult res = udc::decode(bad.data(), bad.size());
+    report("decode_rejects_moved_credit",
+           credit > 0 && !res.ok && res.error.find("disagree") != std::string::npos &&
+               udc::decode(enc.stream.data(), enc.stream.size()).ok,
+           "J " + std::to_string(credit) + ": " + res.error);
+  }
 }
 
 // RANDOM CONFIGURATIONS
