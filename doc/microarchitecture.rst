@@ -7,8 +7,11 @@ cores (``udc_slice_core``), the packetizer (``udc_pkt``) and the status unit
 (``udc_stat``). A slice core wires the line store (``udc_lbuf``), predictor and
 quantizer (``udc_pred``), rate controller (``udc_rc``), entropy coder
 (``udc_ec``), substream multiplexer (``udc_smux``), rate buffer
-(``udc_rbuf``) and index colour history (``udc_ich``). Block prediction
-(``udc_pred_bp``) sits inside the predictor. Shared types are in ``udc_pkg``.
+(``udc_rbuf``) and index colour history (``udc_ich``). The predictor contains
+block prediction (``udc_pred_bp``), its front end (``udc_pred_front``) and the
+reconstruction loop (``udc_pred_loop``). The history is built from four parts
+(``udc_ich_match``, ``udc_ich_window``, ``udc_ich_select`` and
+``udc_ich_store``). Shared types are in ``udc_pkg``.
 
 ::
 
@@ -40,14 +43,18 @@ every group, so a unit always reads ``cfg_sets[tag.set_id]`` for the group in
 hand. ``udc_cfg`` writes a set only while it is free, so a set never changes
 under a frame.
 
-A set is quasi-static, so every unit registers what it derives from a set,
-one copy per set, instead of decoding ``cfg_sets`` in its datapath. A slice
-core reads a new set no earlier than 4 cycles after it shows on ``cfg_sets``,
-which leaves room for those registers. The front end issues the first group
-of a frame no earlier than 5 cycles after ``ife_cfg_start`` (2 cycles of input
-register and colour transform, 3 from the deal buffer write to the issue).
-Its checker asserts the weaker bound of ``CfgSettleCycles`` (4) cycles after
-``ife_cfg_start``, which is what the units rely on.
+A set is quasi-static. The history, the rate controller, the multiplexer, the
+rate buffer and the packetizer register what they derive from a set, one copy
+per set, instead of decoding ``cfg_sets`` in their datapath. The predictor's
+front end does this for its flatness thresholds only. The line store, block
+prediction, the entropy coder, the rest of the predictor's front end and the
+input front end read the set of the group or frame in hand from ``cfg_sets``
+directly. A slice core reads a new set no earlier than 4 cycles after it shows
+on ``cfg_sets``, which leaves room for those registers. The front end issues
+the first group of a frame no earlier than 5 cycles after ``ife_cfg_start`` (2
+cycles of input register and colour transform, 3 from the deal buffer write to
+the issue). Its checker asserts the weaker bound of ``CfgSettleCycles`` (4)
+cycles after ``ife_cfg_start``, which is what the units rely on.
 
 The copies load on ``cfg_sets_load``. Bit ``s`` is the registered bind of set
 ``s`` (the one the packetizer receives as ``cfg_pkt_frame_valid``), so it is
@@ -166,11 +173,12 @@ Block prediction
 
 ``udc_pred_bp`` sees the group stream and the line-above window and gives the
 front end the decision for each group ``BpDecLatency`` (1) cycle after the
-group, from a register. It keeps 36 source pixels of the line in flops. Over the
-three cycles after group ``n - 2`` arrives it compares one pixel per cycle with
-the source history for ten vectors at a time. Each vector's SAD is summed with
-carry-save adders. Its nine differences, each a ones' complement and a sign so
-that ``D = ones + sign`` needs no incrementer, are registered beside the SAD,
+group, from a register. It keeps 35 source pixels of the line in flops (the
+group and the 32 before it). Over the three cycles after group ``n - 2``
+arrives it compares one pixel per cycle with the source history for ten
+vectors at a time. Each vector's SAD is summed with carry-save adders. Its
+nine differences, each a ones' complement and a sign so that
+``D = ones + sign`` needs no incrementer, are registered beside the SAD,
 and the largest difference of each component is taken in the next cycle, in
 front of the running minimum. Taken beside the adders, the compares loaded the
 SAD path past its target. The running minimum keeps two candidates ordered by
@@ -338,8 +346,13 @@ a new word. ``ec_smux_word_last[s]`` marks the word holding the last bit of
 the substream in the slice, which is the last word sent for ``s`` in that
 cycle. A slice that ends on a word boundary sends no extra zero word, and a
 cycle never carries words of two slices. The padded word can follow the
-group's lengths by a cycle. It reports
-``udc_gstat_t`` to ``udc_stat`` for every group.
+group's lengths by a cycle. It reports ``udc_gstat_t`` to ``udc_stat`` for
+every group, with its lengths.
+
+The lengths leave 3 cycles after the loop exit, or 4 when some of the group's
+words wait in a packer's carry. The packers take no group while a carry is
+pending, so a group that follows a carried group by one cycle waits a cycle in
+front of them, and its lengths leave 4 or 5 cycles after its exit.
 
 Substream multiplexer
 ~~~~~~~~~~~~~~~~~~~~~
@@ -380,9 +393,12 @@ slot) while a finished slice owes bits. It offers the packetizer the next 8
 bytes of the column stream (``rbuf_pkt_data``, first byte in bits 7:0) with
 ``rbuf_pkt_count`` (0 to 8) of them due and present, and the packetizer takes
 ``pkt_rbuf_take`` (0 to ``rbuf_pkt_count``) bytes per cycle. A slot shows in
-``rbuf_pkt_count`` 20 cycles after its group's loop exit. When its free space
-falls below what the groups in flight can still write, it asserts
-``rbuf_ife_stop`` and pulses ``rbuf_stat_underflow``.
+``rbuf_pkt_count`` 20 cycles after its group's loop exit. It asserts
+``rbuf_ife_stop`` when the stored bits, less those written but not yet due,
+pass the lag budget of ``lag + Bint + 64`` bits, or when 30 of its 32 slice
+records are in use, and pulses ``rbuf_stat_underflow`` in the first cycle of
+that stop. The stop is registered, so it reaches the front end one cycle after
+the decision.
 
 The bytes on offer come from a ring of 40 bytes in five rows of 8. A fetch of
 up to 8 bytes from the SRAM is rotated to its lanes and written at the write
@@ -463,14 +479,17 @@ The checker counts loop exits in every window of 17 cycles and asserts at most
 7 (``flight_bound_a``). The loop exit follows the issue by a fixed 7 cycles, so
 the count equals the issues of a window 7 cycles earlier. The ec and smux
 latencies in the table are those of their units, and this assertion does not
-check them.
+check them. The table leaves out the 5-cycle case of the entropy coder, in
+which a group that waits behind a carry reaches the stored count one cycle
+later. That case would widen the window to 18 cycles, and the budget has not
+been checked against it.
 
 Packetizer
 ~~~~~~~~~~
 
-``udc_pkt`` sends the header of each frame once the previous frame's last packet
-is out, then for every picture line the chunks of columns 0 to ``m - 1`` in
-order, taking bytes from the columns' rate buffers. A beat leaves when it is
+``udc_pkt`` starts the header of each frame in the cycle the previous frame's
+last beat is formed, then sends for every picture line the chunks of columns 0
+to ``m - 1`` in order, taking bytes from the columns' rate buffers. A beat leaves when it is
 full or ends its packet. It pulses ``pkt_cfg_frame_done`` and
 ``pkt_stat_frame_done`` after each frame's last beat.
 
@@ -507,11 +526,15 @@ RAM wrappers
 
 ``udc_ram_sp`` and ``udc_ram_1r1w`` keep arrays of up to 4,096 bits in flops
 and tile larger ones from the platform's macros. ``udc_ram_pkg`` holds the
-single-port and register file tables, with areas that include the placement
-halo, and one search picks the cheapest tiling for either table. The lowest
-table index wins a tie. The macros are used only in a build with
-``UDC_ASAP7_MACROS`` defined (``make elab`` and synthesis), and simulation
-keeps every array in flops. Every array of the design is above 4,096 bits:
+single-port and register file tables, with areas that include a 2 um halo on
+every side, and one search picks the cheapest tiling for either table. The
+lowest table index wins a tie. The layout flow keeps 5 um on the pin edges
+instead, which the tables do not include. Costed with that halo from the
+macros' sizes, the four arrays below still pick the same macros. The macros are used
+only in a build with ``UDC_ASAP7_MACROS`` defined (the second pass of ``make
+elab``, ``make synth`` and ``make pnr``), and simulation keeps every array in
+flops. Every wrapper instance of the design is above 4,096 bits, so each of
+them maps to macros:
 
 =====================  ==========  =========  =====  ==========================
 Array                  Wrapper     Size       Count  Macros of one array
@@ -532,7 +555,7 @@ Timing budget
 
 The output timeline is set by the path from the input port through the loop
 exit and the drain slot delay to the port. The entropy coder and the
-multiplexer (3 or 4 and 4 cycles) and the write into the rate buffer run
+multiplexer (3 to 5 and 4 cycles) and the write into the rate buffer run
 beside the slot delay, because the words a slot makes due were requested at
 least one group earlier.
 
@@ -554,6 +577,33 @@ The fixed stages add up to 34 cycles. With the waits they must stay within
 ``Cpipe`` (56), which enters the latency ``D``. The latency tests check the
 sum at the ports.
 
+Error handling
+--------------
+
+Every error reaches ``udc_stat`` as a one-cycle event and is kept there in a
+sticky bit of ``IRQ_STATUS``. The block keeps running after each of them, and
+every slice keeps its size.
+
+==================  ===========================  ==============================================
+Bit                 Event                        Raised and handled
+==================  ===========================  ==============================================
+``FRAMING``         ``ife_stat_framing``         ``tlast`` off the line end (the start beat
+                                                 included), ``tuser`` inside a frame, or a beat
+                                                 without ``tuser`` after the last line. The front
+                                                 end then deals padding beats at its admission
+                                                 rate until the frame is complete, accepting and
+                                                 dropping other beats. A ``tuser`` beat waits.
+``UNDERFLOW``       ``rbuf_stat_underflow``      first cycle of a rate buffer stop for the lag
+                                                 budget or the slice records, see `Rate buffer`_
+``OVERFLOW``        ``rc_stat_overflow``         ``C(n)`` passes ``cap(n)`` at a size report.
+                                                 Coding goes on unchanged.
+``CFG_ERROR``       ``cfg_stat_error``           derivation ends with a status code other than
+                                                 0. The ready set is kept.
+==================  ===========================  ==============================================
+
+A start of frame under a disabled set or with no valid set is not an error.
+The front end accepts and drops the frame's beats, and nothing is sent.
+
 Hierarchy and observation points
 --------------------------------
 
@@ -571,8 +621,10 @@ Unit                Submodules
                     (``udc_ife_deal``, with its ``udc_ram_1r1w``)
 ``udc_lbuf``        one ``u_lane`` (``udc_lbuf_lane``, with its ``udc_ram_sp``)
                     per component
-``udc_ich``         ``u_lookup`` (``udc_ich_lookup``), ``u_store``
-                    (``udc_ich_store``)
+``udc_ich``         ``u_match`` (``udc_ich_match``), ``u_window``
+                    (``udc_ich_window``), ``u_select`` (``udc_ich_select``),
+                    ``u_store`` (``udc_ich_store``); functions in
+                    ``udc_ich_pkg``
 ``udc_rc``          ``u_set`` (``udc_rc_set``), one ``u_rate_cur`` per set and
                     ``u_rate_lag`` (``udc_rate_seq``); types in ``udc_rc_pkg``
 ``udc_ec``          one ``u_packer`` (``udc_ec_packer``) per substream
