@@ -69,8 +69,7 @@ module udc_slice_core
       .pred_lbuf_wr_comp    (pred_lbuf_wr_comp)
   );
 
-  // The history's set registers load on every cycle until the configuration's load strobe
-  // reaches the core, which keeps them equal to cfg_sets one cycle late.
+  // The history's set registers load on the configuration's per-set load strobe.
   udc_ich u_ich (
       .clk                 (clk),
       .rst_n               (rst_n),
