@@ -5,9 +5,15 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it, working concrete cases through the plan. A second set of cases
 against the plan followed. Every fault below was shown with a failing case and
 accepted. The table gives the case, its severity, the fix now in the
-specification or the design, and the test or run that covers it. A test name
-refers to ``dv/tests/cases``. "Not yet covered" means no test in the suite
-checks the row yet.
+specification or the design, and the test or run that covers it. A bare test
+name refers to ``dv/tests/cases``. ``unit/rc``, ``unit/loop``, ``unit/smux``,
+``unit/ich`` and ``unit/bp`` are the unit benches in ``dv/unit``, and a name in
+parentheses after one of them is its scenario. The model self-test is the test
+``model``. All of these run in ``make test``. A name ending in ``_a`` is an
+assertion and one ending in ``_c`` a cover point of a bound checker in
+``rtl/chk``. An assertion fails the test it fires in, while a cover point only
+counts and fails no test. "Not yet covered" means no test in the suite checks
+the row yet.
 
 Plan review
 -----------
@@ -41,7 +47,8 @@ Plan review
      - high
      - The cap bounds the coded bits by the slice budget minus the mux
        reserve, and zero fill completes every slice to exactly ``SB`` bits.
-     - ``slice_size_mixed`` (the slice size check runs in every test)
+     - ``slice_size_mixed`` (the slice size check runs in every test that
+       codes a frame)
    * - R4
      - Noise at 6 bpp with a permissive table overflowed during the initial
        delay, when nothing is removed.
@@ -271,11 +278,14 @@ for every BP unit. The rows below are what was shown.
      - medium
      - The width table lists ``D + h`` at 14 bits, and the design's sum is
        14 bits wide.
-     - ``unit/bp`` (``bp_sum_edges_12``, ``bp_sum_edges_8_10``), which puts
-       ``D + h`` at ``2^13 - 1``, at ``2^13`` and at its largest value for
-       every QP, luma and chroma, at 8, 10 and 12 bits and checks each
-       decision against the model. A copy of the design with a 13-bit sum
-       fails ``bp_sum_edges_12`` and passes every other ``unit/bp`` scenario.
+     - ``unit/bp`` (``bp_sum_edges_12``, ``bp_sum_edges_8_10``), which
+       checks each decision against the model. Both scenarios must reach the
+       largest luma and chroma ``D + h`` of each of their sets (8-, 10- and
+       12-bit RGB, 12-bit YCbCr). Only 12-bit RGB reaches ``2^13 - 1`` and
+       ``2^13``, and ``bp_sum_edges_12`` must reach both there, with a run
+       decision in each direction that a 13-bit sum would flip. A copy of
+       the design with a 13-bit sum failed ``bp_sum_edges_12`` and passed
+       every other ``unit/bp`` scenario.
    * - E3
      - On a flat area after a run, the running vector wins the tie
        ``E(0, 7) = 17 <= 15 + 2``, and each group takes 7 bits of substream 0
@@ -424,8 +434,9 @@ specification. Each changed the specification as stated.
        current slice drains and hands them over in one step.
      - ``unit/smux`` (``mux_drb_drop`` must find 8 or more terms of the next
        slice due as a slice ends and finds 33, ``mux_420`` 3, ``mux_sets``
-       272), and the checker's ``lead_terms_c`` holds in
-       ``rbuf_smaller_drb``, ``rbuf_drb_timeline`` and ``frames_smaller_d``
+       272). The rate buffer checker's cover point ``lead_terms_c`` was hit
+       in ``rbuf_smaller_drb``, ``rbuf_drb_timeline`` and
+       ``frames_smaller_d``, but no test there fails without it.
    * - B10
      - In 4:2:x a slice whose last group codes no substream-1 unit (even
        ``G``) ended without that substream's last word flagged, so bits
@@ -448,7 +459,8 @@ specification. Each changed the specification as stated.
      - low
      - The spare sequencer also takes a slice's last term and moves to the
        next slice in the cycle its slice becomes fully due.
-     - ``mux_sets`` (unit bench, ``spare_keeps_up_a``), ``rbuf_smaller_drb``
+     - ``unit/smux`` (``mux_sets``) and ``rbuf_smaller_drb``, both with the
+       rate buffer checker's ``spare_keeps_up_a``
    * - B13
      - A frame could start in the cycle its set's packetizer copy became
        current, and the header still read the configuration sets directly.

@@ -74,8 +74,11 @@ with its bound checkers, assertions on and a random initial state. An
 assertion failure fails its test.
 
 Tests are the case files in ``dv/tests/cases`` plus random seeds and the
-unit tests. ``random_1`` to ``random_4`` draw 4:4:4, and ``random_formats_1``
-to ``random_formats_4`` also draw 4:2:2 and 4:2:0 and, in 4:4:4, ICH and BP
+unit tests. ``make test`` runs 67 cases, the model self-test and 49 unit
+scenarios (8 of ``unit/rc``, 13 of ``unit/loop``, 12 of ``unit/smux``, 7 of
+``unit/ich`` and 9 of ``unit/bp``), 117 tests in all. ``random_1`` to
+``random_4`` draw 4:4:4, and ``random_formats_1`` to ``random_formats_4``
+also draw 4:2:2 and 4:2:0 and, in 4:4:4, ICH and BP
 each on or off. In both kinds every other 4:4:4 set of a case has ICH and BP
 on together, so the tools meet the drawn rates, widths, column counts, source
 gaps and sink patterns. A frame with a tool on takes its content from lines
@@ -119,7 +122,11 @@ latency_sweep_420       4:2:0 content with the tools off
 The ``periodic`` frame repeats a hashed pattern at horizontal periods of 5, 9,
 13 and 17 pixels, one per 256-pixel band, and changes it at every second
 line, so that BP wins over MAP.
-``timeline_sweep`` keeps the same measurement with the tools off.
+``timeline_sweep`` prints the same measurement with the tools off over five
+frames and three table levels. It measures the timeline (``measure
+timeline``) but does not check it, so more than one timeline would not fail
+it. Its groups must still leave within ``D``. In ``make test`` it showed one
+timeline and one ``D`` over its 15 runs.
 
 Each point of ``latency_sweep_qp`` must also hold the QP level it is named
 for (``check qp_level``). A group that is not flat and not on a slice's first
@@ -345,10 +352,10 @@ phase. A start of frame offered in the first cycle after the release is taken
 and dropped, because reset leaves no valid set, and no core may code a group
 for it. A commit written in that cycle derives the reset values and ends
 ``Tderive`` cycles later. ``reset_pulse`` holds ``rst_n`` low for a single
-cycle during input, because the interface sets no shortest reset. It is a
-known failure: after a reset of one or two cycles the predictor's checker
-still expects the coded groups of the groups the reset dropped
-(``exit_latency_a``), while three cycles or more pass.
+cycle during input, because the interface sets no shortest reset, and it
+passes. A reset of one or two cycles drops groups that a deep ``$past`` in
+the predictor's checker still holds, so that checker's latency assertions
+(``exit_latency_a`` among them) stay off for 16 cycles after each release.
 
 Unit testbenches
 ----------------
@@ -358,14 +365,15 @@ model: the rate controller (``dv/unit/rc``), the predictor with its line store
 and colour history (``dv/unit/loop``), the substream multiplexer with the rate
 buffer (``dv/unit/smux``), the index colour history (``dv/unit/ich``, against
 the model's history search and update) and block prediction (``dv/unit/bp``,
-against the model's BP decision). The history and BP benches fail a run that
-never reached one of their listed cases (every index range, a hit at every QP,
-padded groups, two and three equal colours in a group; every vector from 3 to
-32, ties between vectors, equal BP and MAP estimates, a new vector lost to its
-mode bits, a run kept where a new vector would lose, a run broken by a changed
-vector, a win held back for entry, first lines and gating).
+against the model's BP decision). The history and BP benches fail a scenario
+that never reached one of the cases it was written for. Among them are the
+index ranges the scenario names, a hit at every QP, padded groups, two and
+three equal colours in a group, every vector from 3 to 32
+(``bp_vectors_l1024``), ties between vectors, equal BP and MAP estimates, a
+new vector lost to its mode bits, a run kept where a new vector would lose, a
+run broken by a changed vector, a win held back for entry, first lines and
+gating.
 
-<<<<<<< HEAD
 The two ``bp_sum_edges`` scenarios of ``unit/bp`` drive the widest sum of the
 estimate, ``D + h``. Their lines keep a BP run on vector 3 and step one
 component at two groups, once against both predictors and once in the line
@@ -379,7 +387,7 @@ a copy of ``rtl/`` whose ``D + h`` is 13 bits wide. ``bp_sum_edges_12``
 failed at the first sum of ``2^13`` (12-bit RGB, QP 0, coded Co 8,191
 against 0 at group 14 of line 1), where ``use_bp`` of group 16 was 1 against
 the model's 0, and every other scenario passed.
-=======
+
 ``mux_drb_drop`` in ``unit/smux`` follows a set of ``Drb`` 77 with one of
 ``Drb`` 42. From its own drain schedule the bench counts, for every slice
 end, the terms of the next slice already due in the slot that makes the
@@ -387,7 +395,6 @@ older slice's last term due. The scenario fails unless some slice end finds
 8 or more, and it finds 33 of the next slice's 128. The same count gives 3
 in ``mux_420`` and all 272 in ``mux_sets``, and the checker's cover point
 ``lead_terms_c`` held once in each of the three runs (seed 1).
->>>>>>> wip-gaps
 
 Three scenarios are written for one internal case each. The ports do not
 show the case, so we confirmed the reach once on a copy of ``rtl/`` with a
@@ -464,7 +471,9 @@ m51 and m60 listed as equivalent). The base runs of the six catching tests
 took 48 s of CPU in all (``cfg_derive_sweep`` 26 s), so the row runs cost
 little next to the builds. That run was on an eight-core machine loaded to an
 average near 40, where the step took 70 minutes, the proofs of m12, m50 and
-m60 ran past their limit and m51's took 55 s.
+m60 ran past their limit and m51's took 55 s. The ``.ci/run`` of e7b922e ran
+all 60 rows of the table in 4,369 s on eight jobs: 54 killed, m12, m50, m51
+and m60 proved equivalent, and m02 and m21 waived.
 
 History of the table:
 
@@ -775,7 +784,8 @@ group in the length queue the harness records the reference funnels before
 it, the reference slot of its step and whether it starts a slice, and the
 invariants below are proved with the properties. The bound checker keeps
 the same records, so each invariant also runs in every simulation, where
-``unit/smux`` (nine scenarios) and ``random_1`` pass with them:
+``unit/smux`` (twelve scenarios) and every case of ``make test`` pass with
+them:
 
 =========================  ==============================================  ==========================
 Invariant                  Claim                                           Checker form
@@ -895,7 +905,12 @@ All 19 parts through ``dv/formal/run.sh``, four at a time
 24 minutes of wall time and 31.5 CPU-minutes, the guard parts taking 16 to 23
 minutes each and every other part under 7. ``make formal`` with all the parts
 first ran in the ``.ci/run`` of 9e54df2, where it passed in 62.2 minutes of
-wall time and 80.5 CPU-minutes on a loaded machine.
+wall time and 80.5 CPU-minutes on a loaded machine. In the ``.ci/run`` of
+e7b922e, beside the other steps on eight cores, every proof passed in 5,200 s
+of wall time and 73.6 CPU-minutes. The request-order proof took the whole
+5,200 s, which is 200 s under the default ``FORMAL_TIMEOUT``, the eager
+multiplexer run 4,680 s, the free run 40 s, the guard parts 1,481 to 3,060 s
+and every other occupancy part 22 to 434 s.
 
 We first tried k-induction of the six properties alone (free timing, depth
 8). Its step failed at once on ``no_overflow_p`` from a state in which
@@ -1017,14 +1032,14 @@ File                    Point                        Reason
 Results
 ~~~~~~~
 
-The table gives the figures of ``make coverage`` after ``make test`` on a
-clean clone of the design with the history split, the load strobe and the BP
-gate, with the exclusions applied. The structural tops (``udc_ich.sv`` among
-them) have no points, and neither have
-the packages. Verilator 5.052 writes no point for a function declared in a
-package (a two-arm function in a package gave none in a small test), so the
-functions of ``udc_pkg.sv``, ``udc_rc_pkg.sv`` and ``udc_ram_pkg.sv`` are not
-counted. They are exercised by the tests of the units that call them.
+The table gives the figures of ``make coverage`` after ``make test`` in the
+``.ci/run`` of e7b922e, with the exclusions applied. The structural tops
+(``udc_ich.sv`` among them) have no points. Of the packages only
+``udc_ich_pkg.sv`` is counted. Verilator 5.052 wrote no point for the
+functions of ``udc_pkg.sv``, ``udc_rc_pkg.sv`` and ``udc_ram_pkg.sv`` (a
+two-arm function in a package gave none in a small test), and we have not
+found why those of ``udc_ich_pkg.sv`` do get points. The uncounted functions
+are exercised by the tests of the units that call them.
 
 ======================  ==================  ==================
 File                    Lines               Branches
@@ -1034,36 +1049,34 @@ File                    Lines               Branches
 ``udc_cfg_regs.sv``     211/211 (100.0%)    18/18 (100.0%)
 ``udc_ec.sv``           167/167 (100.0%)    44/44 (100.0%)
 ``udc_ec_packer.sv``    84/84 (100.0%)      23/23 (100.0%)
-``udc_ich_lookup.sv``   235/235 (100.0%)    66/66 (100.0%)
+``udc_ich_match.sv``    87/87 (100.0%)      24/24 (100.0%)
+``udc_ich_pkg.sv``      76/76 (100.0%)      8/8 (100.0%)
+``udc_ich_select.sv``   43/43 (100.0%)      10/10 (100.0%)
 ``udc_ich_store.sv``    81/81 (100.0%)      26/26 (100.0%)
+``udc_ich_window.sv``   33/33 (100.0%)      12/12 (100.0%)
 ``udc_ife.sv``          70/70 (100.0%)      38/38 (100.0%)
 ``udc_ife_csc.sv``      44/44 (100.0%)      12/12 (100.0%)
 ``udc_ife_deal.sv``     162/162 (100.0%)    62/62 (100.0%)
 ``udc_lbuf.sv``         70/70 (100.0%)      24/24 (100.0%)
 ``udc_lbuf_lane.sv``    132/132 (100.0%)    46/46 (100.0%)
 ``udc_pkt.sv``          227/227 (100.0%)    60/60 (100.0%)
-``udc_pred_bp.sv``      179/179 (100.0%)    44/44 (100.0%)
+``udc_pred_bp.sv``      257/257 (100.0%)    58/58 (100.0%)
 ``udc_pred_front.sv``   213/213 (100.0%)    34/34 (100.0%)
-``udc_pred_loop.sv``    238/238 (100.0%)    56/56 (100.0%)
+``udc_pred_loop.sv``    239/239 (100.0%)    56/56 (100.0%)
 ``udc_ram_1r1w.sv``     6/6 (100.0%)        4/4 (100.0%)
 ``udc_ram_sp.sv``       6/6 (100.0%)        4/4 (100.0%)
 ``udc_rate_seq.sv``     42/42 (100.0%)      11/11 (100.0%)
 ``udc_rbuf.sv``         78/78 (100.0%)      16/16 (100.0%)
-``udc_rbuf_sched.sv``   185/185 (100.0%)    44/44 (100.0%)
-``udc_rbuf_store.sv``   215/215 (100.0%)    68/68 (100.0%)
+``udc_rbuf_sched.sv``   206/206 (100.0%)    68/68 (100.0%)
+``udc_rbuf_store.sv``   228/228 (100.0%)    68/68 (100.0%)
 ``udc_rc.sv``           257/257 (100.0%)    110/110 (100.0%)
 ``udc_rc_set.sv``       114/114 (100.0%)    22/22 (100.0%)
 ``udc_rst_sync.sv``     10/10 (100.0%)      4/4 (100.0%)
 ``udc_smux.sv``         187/187 (100.0%)    76/76 (100.0%)
 ``udc_smux_fifo.sv``    81/81 (100.0%)      28/28 (100.0%)
 ``udc_stat.sv``         113/113 (100.0%)    30/30 (100.0%)
-Total                   3761/3761 (100.0%)  1070/1070 (100.0%)
+Total                   3878/3878 (100.0%)  1096/1096 (100.0%)
 ======================  ==================  ==================
-
-The history rows were measured before the lookup was split into its match,
-window and select parts, and ``make coverage`` has not been run on the split.
-Its comparator functions and the lookup decode now sit in ``udc_ich_pkg.sv``,
-a package, so a later run will not count them.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1073,14 +1086,15 @@ The cover points are ``cover property`` statements in
 counter file. Each is written out on its own because the counter file merges
 the points of a generate loop into one.
 
-The hits are the cycles in which a point held, over every run:
+The hits are the cycles in which a point held, summed over every run that
+``make coverage`` merged in the ``.ci/run`` of e7b922e:
 
 ============================================  ======  ===========
 Group                                         Points  Fewest hits
 ============================================  ======  ===========
-corner cases of the test plan                 13      42
-modes (MAP, BP, BP repeat, midpoint, ICH)     5       3,828
-status codes 0 to 9                           10      17
+corner cases of the test plan                 13      47
+modes (MAP, BP, BP repeat, midpoint, ICH)     5       1,356
+status codes 0 to 9                           10      18
 formats by depth, and ICH with BP             13      2
 sticky events other than OVERFLOW             5       9
 ============================================  ======  ===========
@@ -1186,9 +1200,9 @@ formats and timing (no SDF) are not simulated at gate level.
 Not run yet
 -----------
 
-* An unbounded proof of the occupancy bound, and a proof of the mux's output
-  words (not only their order) through the regular request steps (see
-  `Formal proofs`_).
+* A proof of the mux's output words (not only their order) through the
+  regular request steps, and a proof of the occupancy bound for any set but
+  the one under proof (see `Formal proofs`_).
 * Toggle and expression coverage and the coverage of the checkers are not
   collected.
 * A slice width of 16 cannot be coded in 4:2:0 at any depth or rate, because
