@@ -281,9 +281,10 @@ for every BP unit. The rows below are what was shown.
      - ``unit/bp`` (``bp_sum_edges_12``, ``bp_sum_edges_8_10``), which
        checks each decision against the model. Both scenarios must reach the
        largest luma and chroma ``D + h`` of each of their sets (8-, 10- and
-       12-bit RGB, 12-bit YCbCr). Only 12-bit RGB reaches ``2^13 - 1`` and
-       ``2^13``, and ``bp_sum_edges_12`` must reach both there, with a run
-       decision in each direction that a 13-bit sum would flip. A copy of
+       12-bit RGB, 12-bit YCbCr). Only in 12-bit RGB, whose chroma is 13
+       bits wide, must ``bp_sum_edges_12`` also reach ``2^13 - 1`` and
+       ``2^13`` and a run decision in each direction that a 13-bit sum would
+       flip. ``bp_sum_edges_8_10`` reaches neither sum. A copy of
        the design with a 13-bit sum failed ``bp_sum_edges_12`` and passed
        every other ``unit/bp`` scenario.
    * - E3
