@@ -122,11 +122,9 @@ latency_sweep_420       4:2:0 content with the tools off
 The ``periodic`` frame repeats a hashed pattern at horizontal periods of 5, 9,
 13 and 17 pixels, one per 256-pixel band, and changes it at every second
 line, so that BP wins over MAP.
-``timeline_sweep`` prints the same measurement with the tools off over five
-frames and three table levels. It measures the timeline (``measure
-timeline``) but does not check it, so more than one timeline would not fail
-it. Its groups must still leave within ``D``. In ``make test`` it showed one
-timeline and one ``D`` over its 15 runs.
+``timeline_sweep`` checks the same with the tools off over five frames and
+three table levels. Before it checked the timeline it only printed it, and
+``make test`` showed one timeline and one ``D`` over its 15 runs.
 
 Each point of ``latency_sweep_qp`` must also hold the QP level it is named
 for (``check qp_level``). A group that is not flat and not on a slice's first
