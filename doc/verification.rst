@@ -507,6 +507,8 @@ History of the table:
   buffer's schedule and store took their record fields into flops.
 * m64 follows its line, which moved when the lookup decode of the match and
   window parts went into ``udc_ich_pkg.sv``.
+* The store rows (m35, m36, m38, m66 and m67) follow their lines, which moved
+  up seven lines when the store took its luma trim from ``udc_ich_pkg.sv``.
 
 ==========  ================================================  ==================
 Row         Fault                                             Result

@@ -1,6 +1,7 @@
 // History store of the index colour history, with its pending queue and move-to-front update.
 module udc_ich_store
   import udc_pkg::*;
+  import udc_ich_pkg::*;
 (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -19,14 +20,6 @@ module udc_ich_store
   localparam int unsigned PendingDepth = HistoryLag - 1;
   localparam int unsigned PendingCountW = $clog2(PendingDepth + 1);
   localparam int unsigned DistinctW = $clog2(GroupPix + 1);
-
-  // Luma never passes InSampleW bits, so its top bit is dropped where a colour enters.
-  function automatic udc_pixel_t luma_trim(input udc_pixel_t pixel);
-    udc_pixel_t trimmed;
-    trimmed = pixel;
-    trimmed[0][SampleW-1:InSampleW] = '0;
-    return trimmed;
-  endfunction
 
   // COLOUR INPUTS
   udc_pixel_t [GroupPix-1:0] rec_pix;
