@@ -2,8 +2,10 @@
 module udc_rbuf_chk
   import udc_pkg::*;
 #(
-    parameter  int RecDepth     = 32,
-    parameter  int WindowBytes  = 40,
+    parameter  int RecDepth,
+    parameter  int WindowBytes,
+    parameter  int FlightWindow,
+    parameter  int FlightIssued,
     localparam int RecPtrW      = $clog2(RecDepth) + 1,
     localparam int WindowCountW = $clog2(WindowBytes + 1),
     localparam int BytePtrW     = $clog2(RbufBits / 8) + 1,
@@ -94,8 +96,6 @@ module udc_rbuf_chk
 );
 
   localparam int IdleSlotCycles = 3;
-  localparam int FlightWindow = 17;
-  localparam int FlightIssued = 7;
   localparam int FlightCountW = $clog2(FlightWindow + 1);
   localparam int SramBytes = RbufBits / 8;
   localparam int SliceByteW = SliceBitsW - 3;
@@ -379,7 +379,12 @@ module udc_rbuf_chk
 
 endmodule
 
-bind udc_rbuf udc_rbuf_chk u_rbuf_chk (
+bind udc_rbuf udc_rbuf_chk #(
+    .RecDepth    (RecDepth),
+    .WindowBytes (WindowBytes),
+    .FlightWindow(FlightWindow),
+    .FlightIssued(FlightIssued)
+) u_rbuf_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .cfg_sets            (cfg_sets),
