@@ -1122,7 +1122,8 @@ std::vector<RunReport> stall_margin(const CaseSpec& spec, const Settings& settin
     out.push_back(setup);
     return out;
   }
-  const long allowed = 3L * drv.lag / drv.group_rate_max;
+  auto stall_for_lag = [&](int lag) { return 3L * lag / drv.group_rate_max; };
+  const long allowed = stall_for_lag(drv.lag);
   std::printf("MEASURE %s lag budget %d bits at ceil(B / G) = %d bits per slot: a link stall of %ld cycles is "
               "allowed\n",
               spec.name.c_str(), drv.lag, drv.group_rate_max, allowed);
@@ -1135,7 +1136,7 @@ std::vector<RunReport> stall_margin(const CaseSpec& spec, const Settings& settin
   if (quarter_backlog) {
     const int quarter_bint = 8 * (((drv.m - 1) * drv.chunk_size + 3) / 4);
     const int quarter_lag = drv.lag + drv.Bint - quarter_bint;
-    quarter_allowed = 3L * quarter_lag / drv.group_rate_max;
+    quarter_allowed = stall_for_lag(quarter_lag);
     std::printf("MEASURE %s with a quarter chunk per earlier column: Bint %d bits against %d, lag budget %d bits, a "
                 "stall of %ld cycles\n",
                 spec.name.c_str(), quarter_bint, drv.Bint, quarter_lag, quarter_allowed);
