@@ -97,6 +97,7 @@ struct Parser {
   udc::Config current;
   bool pending_commit = true;
   bool have_template = false;
+  int last_cfg = -1;  // set the next frame without a commit is built for
   RunSpec point_template;
   const std::vector<std::string>& corpus;
 
@@ -112,11 +113,13 @@ struct Parser {
     r.label = label;
     spec.runs.push_back(r);
     pending_commit = true;
+    last_cfg = -1;
   }
 
   int push_config(RunSpec& r) {
     r.configs.push_back(current);
-    return static_cast<int>(r.configs.size()) - 1;
+    last_cfg = static_cast<int>(r.configs.size()) - 1;
+    return last_cfg;
   }
 
   void add_frame(const std::string& image, const Fault& fault) {
@@ -124,12 +127,12 @@ struct Parser {
     FrameSpec f;
     f.image = image;
     f.fault = fault;
-    if (pending_commit || r.configs.empty()) {
+    if (pending_commit || last_cfg < 0) {
       f.cfg = push_config(r);
       f.commit_before = true;
       pending_commit = false;
     } else {
-      f.cfg = static_cast<int>(r.configs.size()) - 1;
+      f.cfg = last_cfg;
     }
     r.frames.push_back(f);
   }
@@ -187,6 +190,7 @@ struct Parser {
         else if (b == "random") s.mode = SinkPattern::Random;
         else if (b == "line_end") s.mode = SinkPattern::LineEnd;
         else if (b == "long") s.mode = SinkPattern::Long;
+        else if (b == "periodic") s.mode = SinkPattern::Periodic;
         else throw std::runtime_error("unknown sink mode " + b);
       }
       if (kv.count("prob")) s.prob = std::stod(kv["prob"]);
@@ -203,9 +207,19 @@ struct Parser {
       a.line = to_int(kv.at("line"));
       kv.erase("frame");
       kv.erase("line");
-      if (std::find(bare.begin(), bare.end(), "reset") != bare.end()) {
+      const auto has = [&](const char* word) { return std::find(bare.begin(), bare.end(), word) != bare.end(); };
+      if (has("reset")) {
         a.kind = Action::Reset;
         pending_commit = true;
+      } else if (has("write") || has("rejected")) {
+        // registers written, or a rejected set committed, without changing
+        // the set the case goes on with
+        a.kind = has("write") ? Action::Write : Action::Commit;
+        a.rejected = !has("write");
+        udc::Config values = current;
+        for (const auto& item : kv) apply_config_key(values, item.first, item.second);
+        r.configs.push_back(values);
+        a.cfg = static_cast<int>(r.configs.size()) - 1;
       } else {
         a.kind = Action::Commit;
         for (const auto& item : kv) apply_config_key(current, item.first, item.second);

@@ -36,11 +36,12 @@ struct SourceSpec {
 };
 
 struct Action {
-  enum Kind { Commit, Reset };
+  enum Kind { Commit, Reset, Write };
   Kind kind = Commit;
   int frame = 0;
   int line = 0;
-  int cfg = 0;  // Commit: configuration to commit
+  int cfg = 0;            // Commit: configuration to commit, Write: values written
+  bool rejected = false;  // Commit: the model rejects the set, so the ready set stays
 };
 
 // BP on against BP off, per frame and over a run's frames

@@ -171,6 +171,7 @@ void Env::drive() {
     case SinkPattern::Random: ready = std::uniform_real_distribution<double>(0, 1)(rng_) < sink_.prob; break;
     case SinkPattern::LineEnd:
     case SinkPattern::Long: ready = cycle_ >= stall_until_; break;
+    case SinkPattern::Periodic: ready = cycle_ % std::max(1, sink_.every) == 0; break;
   }
   ready_now_ = ready;
   top_->m_axis_tready = ready;

@@ -148,11 +148,11 @@ struct CodedRec {
 
 // Ready patterns of the output link
 struct SinkPattern {
-  enum Mode { Always, Random, LineEnd, Long };
+  enum Mode { Always, Random, LineEnd, Long, Periodic };
   Mode mode = Always;
   double prob = 1.0;   // Random: chance of ready
   int stall = 0;       // LineEnd, Long: cycles
-  int every = 0;       // LineEnd: every n-th line packet
+  int every = 0;       // LineEnd: every n-th line packet, Periodic: ready one cycle in n
   std::vector<int> packets;  // LineEnd: chosen packet numbers, Long: packet after which the stall starts
 };
 

@@ -187,7 +187,8 @@ void Runner::plan_frames() {
         break;
     }
     for (const Action& a : run_.actions)
-      if (a.kind == Action::Commit && a.frame == static_cast<int>(f)) commit(run_.configs[static_cast<size_t>(a.cfg)]);
+      if (a.kind == Action::Commit && !a.rejected && a.frame == static_cast<int>(f))
+        commit(run_.configs[static_cast<size_t>(a.cfg)]);
   }
 }
 
@@ -276,6 +277,20 @@ void Runner::do_actions() {
     while (at < q.size() && !(q[at].frame == a.frame && q[at].line == a.line && q[at].beat == 0)) ++at;
     if (at >= q.size() || env_.input_fire_cycle_of(at) < 0) continue;
     action_done_[i] = true;
+    if (a.kind == Action::Write) {
+      for (const RegWrite& w : config_writes(run_.configs[static_cast<size_t>(a.cfg)])) {
+        const ApbResult r = env_.apb_write(w.addr, w.data);
+        if (r.error) rep_.fail("pslverr on a write of " + hex(w.addr));
+      }
+      continue;
+    }
+    if (a.kind == Action::Commit && a.rejected) {
+      udc::Derived drv;
+      if (udc::derive(run_.configs[static_cast<size_t>(a.cfg)], drv, settings_.impl) == udc::Status::Ok)
+        rep_.fail("case error: a set committed as rejected is valid in the model");
+      program_config(env_, run_.configs[static_cast<size_t>(a.cfg)], settings_.impl, rep_, nullptr);
+      continue;
+    }
     if (a.kind == Action::Commit) {
       int latency = -1;
       program_config(env_, run_.configs[static_cast<size_t>(a.cfg)], settings_.impl, rep_, &latency);
