@@ -117,7 +117,7 @@ if [[ $COVERAGE == 1 ]]; then
 fi
 
 # Heavy cases start first so that the parallel runs end together.
-order=(corpus_8bpp corpus_depths timeline_sweep latency_sweep_content zero_stall_4096 latency_l1024 latency_tools
+order=(tall_picture corpus_8bpp corpus_depths timeline_sweep latency_sweep_content zero_stall_4096 latency_l1024 latency_tools
   corpus_subsampled frames_smaller_d latency_columns_l256
   zero_stall_noise_6bpp latency_line_gap noise_6bpp_permissive latency_noise_start backpressure_long
   backpressure_line_end)

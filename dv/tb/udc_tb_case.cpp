@@ -418,6 +418,9 @@ namespace {
 const std::vector<std::string> kRepeatImages = {"repeat_lines", "repeat_bands"};
 const std::vector<std::string> kFewColourImages = {"palette"};
 
+// Frames added for directed cases only, so that the random draws keep their content
+const std::vector<std::string> kDirectedImages = {"extremes"};
+
 bool listed(const std::vector<std::string>& list, const std::string& name) {
   return std::find(list.begin(), list.end(), name) != list.end();
 }
@@ -440,6 +443,7 @@ RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, 
   std::vector<std::string> repeat_images;
   std::vector<std::string> few_colour_images;
   for (const std::string& name : corpus_names) {
+    if (listed(kDirectedImages, name)) continue;
     if (listed(kRepeatImages, name)) repeat_images.push_back(name);
     else if (listed(kFewColourImages, name)) few_colour_images.push_back(name);
     else general.push_back(name);

@@ -214,7 +214,8 @@ void Env::sample() {
   now.last = top_->m_axis_tlast != 0;
   now.user = top_->m_axis_tuser != 0;
   now.cycle = cycle_;
-  if (held_) {
+  // reset clears tvalid, so a beat held by the link ends there
+  if (held_ && rst_n_) {
     if (!valid) {
       violation("m_axis_tvalid dropped before the beat was accepted");
     } else if (now.data != held_beat_.data || now.keep != held_beat_.keep || now.last != held_beat_.last ||
