@@ -148,8 +148,10 @@ Test                        Stimulus
                             disabled set
 ==========================  ==================================================
 
-The ``extremes`` frame is kept out of the random draws, so the random cases
-keep their content.
+``random_21`` to ``random_24`` and ``random_formats_21`` to
+``random_formats_24`` draw three runs each from further seeds. The
+``extremes`` frame is kept out of the random draws, so the random cases keep
+their content.
 
 Constant latency
 ~~~~~~~~~~~~~~~~
