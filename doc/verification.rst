@@ -104,49 +104,51 @@ the port list of ``udc_top`` alone, without reading the RTL. They run with
 every check above, and the ones marked with ``check latency`` in their case
 file also hold every group to ``D``.
 
-==========================  ==================================================
-Test                        Stimulus
-==========================  ==================================================
-``format_rate_edges_m1``    every format at every depth at 6 and 12 bpp, one
-                            column at its narrowest legal width
-``format_rate_edges_m4``    the same with four columns
-``odd_widths_columns``      one to four columns with an odd number of beats
-                            per line and a short last group
-``picture_size_edges``      one 16 x 8 slice per frame, back to back, and a
-                            1,024 x 64 slice in four columns
-``tall_picture``            65,528 lines, the tallest picture at slice height 8
-``rate_sweep_fine``         every third ``bpp16`` from 96 to 192
-``rc_extremes``             rate-control fields at the ends of their ranges
-``range_extremes``          samples at 0 and full scale only (``extremes``)
-``tools_narrow_slices``     ICH and BP in slices of 16, 20 and 28 pixels
-``tools_rate_edges``        ICH and BP at 6 and 12 bpp at every depth
-``subsampled_tall_slices``  4:2:0 and 4:2:2 slices of 63 and 64 lines, three
-                            slice rows
-``gap_at_limit``            the largest legal line gap, used on every line
-``source_sparse_beats``     an idle cycle before every beat or half of them
-``source_long_idles``       idle runs of up to 3,000 cycles inside lines
-``sink_slice_end_stalls``   stalls after a header, at slice-row ends and at a
-                            frame change, and a link ready one cycle in two or
-                            four
-``slow_link_formats``       a link ready one cycle in ten, with a set change
-                            and a reset while output is held
-``underflow_frame_change``  stalls beyond the lag budget into a new set
-``lag_drop_backlog``        a backlog above the next set's smaller lag budget
-``zero_stall_m4_mix``       no input stall with four columns over formats,
-                            widths and tools
-``frames_format_chain``     format, depth, columns and tools changed at every
-                            start of frame
-``set_wait_commits``        a new set per small frame while both active sets
-                            are held by a slow link
-``tiny_frames_random_link`` ten 16 x 8 frames into a slow random link
-``apb_writes_mid_frame``    pending writes, a commit of the same set and
-                            rejected commits during frames
-``framing_error_formats``   framing faults on first and last lines in
-                            subsampled and tool sets
-``framing_column_edges``    faults on column and line boundaries
-``dropped_frame_faults``    faulty frames of another geometry dropped by a
-                            disabled set
-==========================  ==================================================
+==============================  ==================================================
+Test                            Stimulus
+==============================  ==================================================
+``format_rate_edges_m1``        every format at every depth at 6 and 12 bpp, one
+                                column at its narrowest legal width
+``format_rate_edges_m4``        the same with four columns
+``odd_widths_columns``          one to four columns with an odd number of beats
+                                per line and a short last group
+``picture_size_edges``          one 16 x 8 slice per frame, back to back, and a
+                                1,024 x 64 slice in four columns
+``tall_picture``                65,528 lines, the tallest picture at slice height 8
+``rate_sweep_fine``             every third ``bpp16`` from 96 to 192
+``rc_extremes``                 rate-control fields at the ends of their ranges
+``range_extremes``              samples at 0 and full scale only (``extremes``)
+``tools_narrow_slices``         ICH and BP in slices of 16, 20 and 28 pixels
+``tools_rate_edges``            ICH and BP at 6 and 12 bpp at every depth
+``subsampled_tall_slices``      4:2:0 and 4:2:2 slices of 63 and 64 lines, three
+                                slice rows
+``gap_at_limit``                the largest legal line gap, used on every line
+``source_sparse_beats``         an idle cycle before every beat or half of them
+``source_long_idles``           idle runs of up to 3,000 cycles inside lines
+``sink_slice_end_stalls``       stalls after a header, at slice-row ends and at a
+                                frame change, and a link ready one cycle in two or
+                                four
+``slow_link_formats``           a link ready one cycle in ten, with a set change
+                                and a reset while output is held
+``partial_beats_backpressure``  line packets ending in a partial beat
+                                under a slow or stalling link
+``underflow_frame_change``      stalls beyond the lag budget into a new set
+``lag_drop_backlog``            a backlog above the next set's smaller lag budget
+``zero_stall_m4_mix``           no input stall with four columns over formats,
+                                widths and tools
+``frames_format_chain``         format, depth, columns and tools changed at every
+                                start of frame
+``set_wait_commits``            a new set per small frame while both active sets
+                                are held by a slow link
+``tiny_frames_random_link``     ten 16 x 8 frames into a slow random link
+``apb_writes_mid_frame``        pending writes, a commit of the same set and
+                                rejected commits during frames
+``framing_error_formats``       framing faults on first and last lines in
+                                subsampled and tool sets
+``framing_column_edges``        faults on column and line boundaries
+``dropped_frame_faults``        faulty frames of another geometry dropped by a
+                                disabled set
+==============================  ==================================================
 
 ``random_21`` to ``random_24`` and ``random_formats_21`` to
 ``random_formats_24`` draw three runs each from further seeds. The
