@@ -27,6 +27,8 @@ module udc_rbuf
   localparam int FillW = SliceBitsW - 3;
   localparam int DueW = SliceBitsW;  // due bytes not yet taken
   localparam int TakeW = 4;
+  localparam int TakeValues = 1 << TakeW;
+  localparam int BeatW = $clog2(OutBytes);
   localparam int PendW = SliceBitsW + 1;  // stream bytes written and not yet due, signed
   localparam int SpaceW = SliceBitsW + 4;  // signed bit balance of the stop rule
   localparam int BeatBits = 8 * OutBytes;
@@ -101,6 +103,7 @@ module udc_rbuf
   logic                         count_en;
   logic        [      DueW-1:0] due_base;
   logic        [       TakeW:0] due_low;  // low bits less the take, borrow on top
+  logic                         due_borrow;
   logic        [DueW-TakeW-1:0] due_high;
   logic        [DueW-TakeW-1:0] due_high_less;
   logic        [      DueW-1:0] due_avail_next;
@@ -113,13 +116,29 @@ module udc_rbuf
       pending_base + PendW'({smux_rbuf_count, 1'b0});
   assign count_en = (due_inc != '0) || (pkt_rbuf_take != '0) || (smux_rbuf_count != '0);
 
-  // The take arrives late in the cycle, so it is subtracted from the low bits
-  // only, and their borrow picks the upper bits or their decrement.
+  // The take arrives late in the cycle, so the low bits are formed less
+  // every take value and the take selects one. Their borrow picks the upper
+  // bits of the sum or of a second sum less 16, which has its own adder and
+  // is picked with gates. A decrement of the upper bits behind a mux was
+  // mapped as a ripple that starts at the borrow.
   assign due_base = due_avail_q + DueW'(due_inc);
   assign due_high = due_base[DueW-1:TakeW];
-  assign due_high_less = due_high - (DueW - TakeW)'(1);
-  assign due_low = {1'b0, due_base[TakeW-1:0]} - {1'b0, pkt_rbuf_take};
-  assign due_avail_next = {due_low[TakeW] ? due_high_less : due_high, due_low[TakeW-1:0]};
+  assign due_high_less =
+      (DueW - TakeW)'((due_avail_q + (DueW'(due_inc) - DueW'(TakeValues))) >> TakeW);
+
+  logic [TakeValues-1:0][TakeW:0] due_low_step;
+
+  always_comb begin
+    for (int take = 0; take < TakeValues; take++) begin
+      due_low_step[take] = {1'b0, due_base[TakeW-1:0]} - (TakeW + 1)'(take);
+    end
+  end
+
+  assign due_low = due_low_step[pkt_rbuf_take];
+  assign due_borrow = due_low[TakeW];
+  assign due_avail_next[TakeW-1:0] = due_low[TakeW-1:0];
+  assign due_avail_next[DueW-1:TakeW] = (due_high & {(DueW - TakeW){!due_borrow}}) |
+      (due_high_less & {(DueW - TakeW){due_borrow}});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,10 +150,22 @@ module udc_rbuf
     end
   end
 
+  // OFFER COUNT
+  // The offer is the least of the due bytes, the window bytes and a beat.
+  // Under a beat only the low bits need comparing, so the wide compare of the
+  // due count with the window count is left out.
+  logic due_short;
+  logic window_short;
+  logic due_below;
+
+  assign due_short = due_avail_q < DueW'(OutBytes);
+  assign window_short = window_count < WindowCountW'(OutBytes);
+  assign due_below = due_avail_q[BeatW-1:0] < window_count[BeatW-1:0];
+
   always_comb begin
-    if ((due_avail_q < DueW'(OutBytes)) && (due_avail_q < DueW'(window_count))) begin
+    if (due_short && (!window_short || due_below)) begin
       rbuf_pkt_count = 4'(due_avail_q);
-    end else if (window_count < WindowCountW'(OutBytes)) begin
+    end else if (window_short) begin
       rbuf_pkt_count = 4'(window_count);
     end else begin
       rbuf_pkt_count = 4'(OutBytes);
