@@ -94,6 +94,22 @@ package udc_pkg;
   localparam int unsigned PredEntryLatency = 4;  // group valid to loop entry and history candidate
   localparam int unsigned BpDecLatency = 1;  // group valid to its BP decision
   localparam int unsigned CfgSettleCycles = 4;  // set write to its first read by a slice core
+  localparam int unsigned PredLoopCycles = 3;  // loop entry to loop exit
+  localparam int unsigned EcLenLatency = 3;  // loop exit to group lengths
+  localparam int unsigned EcCarryCycles = 1;  // added when words wait in a carry, or behind one
+  localparam int unsigned MuxStepLatency = 4;  // lengths to words at the rate buffer
+
+  // RATE BUFFER FLIGHT
+  // A group can still write after a stop decision when it is issued in the window that ends a
+  // cycle after the decision. A group that waits behind a carry takes one more cycle and has a
+  // window one cycle longer. A short line-end group holds the next one back a cycle, a full
+  // group GroupPix cycles, and a line has at least MinSliceWidth pixels. A waiting group is a
+  // slice's full first group, because only a slice's last group can carry and be short, so its
+  // window opens with a full gap and holds one short gap at most.
+  localparam int unsigned FlightWindow = 1 + PredEntryLatency + PredLoopCycles + EcLenLatency +
+      EcCarryCycles + MuxStepLatency + 1;
+  localparam int unsigned FlightWaitWindow = FlightWindow + EcCarryCycles;
+  localparam int unsigned FlightIssued = (FlightWaitWindow - 2) / GroupPix + 2;
 
   // STATUS CODES
   typedef enum logic [3:0] {

@@ -30,7 +30,6 @@ module udc_rbuf
   localparam int PendW = SliceBitsW + 1;  // stream bytes written and not yet due, signed
   localparam int SpaceW = SliceBitsW + 4;  // signed bit balance of the stop rule
   localparam int BeatBits = 8 * OutBytes;
-  localparam int FlightIssued = 7;  // issues in the 17 cycles from a stop decision to its words
   localparam int FlightGroups = FlightIssued + 2;  // a new slice's first request and one spare
   localparam int RoomW = $clog2(RbufBits) + 1;
   localparam int FlightW = MuxDelayW + 1;

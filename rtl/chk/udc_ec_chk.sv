@@ -22,6 +22,8 @@ module udc_ec_chk
     input logic                                          e1_valid_q,
     input logic                                          e2_valid_q,
     input logic                                          e2_take,
+    input udc_gtag_t                                     e2_tag_q,
+    input logic          [NumSubstreams-1:0][SsLenW-1:0] e2_ss_len_q,
     input logic          [NumSubstreams-1:0][SsLenW-1:0] ss_len_now,
     input logic          [      NumComp-1:1][SsLenW-1:0] chroma_len,
     input logic          [      NumComp-1:1]             e1_present_q,
@@ -37,6 +39,8 @@ module udc_ec_chk
   localparam int unsigned MaxBits = 64;
   localparam int unsigned MaxSharedBits = 128;  // two chroma units in substream 1
   localparam int unsigned MaxWords = 4;
+  localparam int unsigned FlightLenLag = 1 + PredEntryLatency + PredLoopCycles + MuxStepLatency + 1;
+  localparam int unsigned FlightCountW = 5;
 
   // RESET SEEN
   // Flops start random, so no property is evaluated before the first reset. The initial
@@ -158,11 +162,67 @@ module udc_ec_chk
       in_flight < PtrW'(Depth - 1))
   else $error("too many groups in the entropy coder");
 
+  // GROUPS IN FLIGHT AT THE RATE BUFFER
+  // A group counts against a stop decision of cycle t when it is issued by t + 1 and its
+  // request step reaches the stored count after t. The issue lies a fixed time before the loop
+  // exit and the step a fixed time after the lengths, so the count at the exit of the groups
+  // issued at t + 1 is every exit so far less the lengths of FlightLenLag or more cycles ago.
+  // This holds for any coder latency, the wait behind a carry included.
+  logic [FlightLenLag-1:0] len_history_q;
+  logic [FlightCountW-1:0] flight_q;
+  logic [FlightCountW-1:0] flight_now;
+
+  assign flight_now = flight_q + FlightCountW'(pred_ec_group_valid) -
+      FlightCountW'(len_history_q[FlightLenLag-1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      len_history_q <= '0;
+      flight_q      <= '0;
+    end else begin
+      len_history_q <= {len_history_q[FlightLenLag-2:0], ec_smux_len_valid};
+      flight_q      <= flight_now;
+    end
+  end
+
+  flight_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      flight_now <= FlightCountW'(FlightIssued))
+  else $error("%0d groups in flight at the rate buffer, above the budget", flight_now);
+
   // PIPELINE
   skid_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       e1_valid_q && e2_valid_q |-> e2_take)
   else $error("group arrived while the previous one waited for a slice-end word");
+
+  // A group that waits in stage 2 is taken in the next cycle, unchanged.
+  logic                                      wait_q;
+  udc_gtag_t                                 wait_tag_q;
+  logic      [NumSubstreams-1:0][SsLenW-1:0] wait_len_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q     <= 1'b0;
+      wait_tag_q <= '0;
+      wait_len_q <= '0;
+    end else begin
+      wait_q     <= e2_valid_q && !e2_take;
+      wait_tag_q <= e2_tag_q;
+      wait_len_q <= e2_ss_len_q;
+    end
+  end
+
+  wait_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      wait_q |-> e2_take && e2_tag_q == wait_tag_q && e2_ss_len_q == wait_len_q)
+  else $error("group waiting in stage 2 was lost or changed");
+
+  // The rate buffer's flight budget counts on this.
+  wait_slice_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      e2_valid_q && !e2_take |-> e2_tag_q.slice_first)
+  else $error("group other than a slice's first waited behind a carry");
 
   substream_bits_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
@@ -276,6 +336,12 @@ module udc_ec_chk
   deferred_word_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) e2_valid_q && !e2_take);
 
+  for (genvar count = 1; count <= FlightIssued; count++) begin : gen_flight
+    flight_level_c :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+        flight_now == FlightCountW'(count));
+  end
+
   slice_end_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) |ec_smux_word_last);
 
@@ -298,6 +364,8 @@ bind udc_ec udc_ec_chk u_ec_chk (
     .e1_valid_q         (e1_valid_q),
     .e2_valid_q         (e2_valid_q),
     .e2_take            (e2_take),
+    .e2_tag_q           (e2_tag_q),
+    .e2_ss_len_q        (e2_ss_len_q),
     .ss_len_now         (ss_len_now),
     .chroma_len         (chroma_len),
     .e1_present_q       (e1_present_q),

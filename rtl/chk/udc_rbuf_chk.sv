@@ -94,8 +94,6 @@ module udc_rbuf_chk
 );
 
   localparam int IdleSlotCycles = 3;
-  localparam int FlightWindow = 17;
-  localparam int FlightIssued = 7;
   localparam int FlightCountW = $clog2(FlightWindow + 1);
   localparam int SramBytes = RbufBits / 8;
   localparam int SliceByteW = SliceBitsW - 3;
@@ -308,7 +306,13 @@ module udc_rbuf_chk
   // The room rule counts on at most FlightIssued groups between an issue and
   // the mux request its lengths trigger. A group leaves the loop a fixed time
   // after its issue, so the bound holds when no FlightWindow consecutive
-  // cycles carry more loop exits than that.
+  // cycles carry more loop exits than that. A group that waits behind a carry
+  // has a window one cycle longer, and the entropy coder's checker counts the
+  // groups in flight from the lengths themselves (flight_a).
+  if (FlightWindow - 1 >= GroupPix * (MinSliceWidth / GroupPix) + 2) begin : gen_two_short_gaps
+    $error("a flight window can hold two short line-end gaps");
+  end
+
   logic [FlightWindow-2:0] exit_history_q;
   logic [FlightCountW-1:0] exits_in_window;
 
