@@ -352,7 +352,13 @@ every group, with its lengths.
 The lengths leave 3 cycles after the loop exit, or 4 when some of the group's
 words wait in a packer's carry. The packers take no group while a carry is
 pending, so a group that follows a carried group by one cycle waits a cycle in
-front of them, and its lengths leave 4 or 5 cycles after its exit.
+front of them, and its lengths leave 4 or 5 cycles after its exit. A carry
+that one cycle later meets a group comes only from a slice's last group with
+one real pixel, whose substream 0 (luma and stuffing) ends 65 to 79 bits past
+the open word's start. The waiting group is then the next slice's first group.
+Stage 2 loads from stage 1 without looking at the wait. This is safe because
+the waiting group holds the next group back by 3 cycles, so stage 1 is empty
+while it waits.
 
 Substream multiplexer
 ~~~~~~~~~~~~~~~~~~~~~
@@ -456,33 +462,47 @@ steps of the last ``M`` groups. The hold therefore budgets ``M + 9`` groups of
 ``A x maxSe`` bits plus stuffing up to the rate, and the zero padding of a slice
 end. The 9 follow from the pipeline:
 
-===============================================  ======
-Path                                             Cycles
-===============================================  ======
-stop decision to ``rbuf_ife_stop``               1
-issue to loop exit (``PredEntryLatency`` + 3)    7
-loop exit to lengths at the mux (ec)             3 or 4
-lengths to words at the rate buffer (smux)       4
-words to the stored count                        1
-===============================================  ======
+==============================================================  ======
+Path                                                            Cycles
+==============================================================  ======
+stop decision to ``rbuf_ife_stop``                              1
+issue to loop exit (``PredEntryLatency + PredLoopCycles``)      7
+loop exit to lengths at the mux (``EcLenLatency``, ec)          3
+a carry, and a wait behind one (``EcCarryCycles`` each)         0 to 2
+lengths to words at the rate buffer (``MuxStepLatency``, smux)  4
+words to the stored count                                       1
+==============================================================  ======
 
 A group counts against the decision of cycle ``t`` when it is issued by
-``t + 1`` and its words reach the stored count after ``t``. Its issue therefore
-falls in a window of 17 cycles. Under the front end's cadence a group holds the
-next one back for as many cycles as it has real pixels, and a line has at least
-16 pixels, so two short line-end groups are at least five full groups apart. A
-window of 17 cycles then holds at most 7 issues, whose six gaps (one short
-group and five full ones) span 16 cycles. We add one group for the first
-request step of a slice that starts in the window and one spare, which gives 9.
+``t + 1`` and its words reach the stored count after ``t``. For a group that
+does not wait its issue falls in a window of 17 cycles (``FlightWindow``).
+Under the front end's cadence a group holds the next one back for as many
+cycles as it has real pixels, and a line has at least 16 pixels, so two short
+line-end groups are at least five full groups apart. A window of 17 cycles then
+holds at most 7 issues, whose six gaps (one short group and five full ones)
+span 16 cycles.
 
-The checker counts loop exits in every window of 17 cycles and asserts at most
-7 (``flight_bound_a``). The loop exit follows the issue by a fixed 7 cycles, so
-the count equals the issues of a window 7 cycles earlier. The ec and smux
-latencies in the table are those of their units, and this assertion does not
-check them. The table leaves out the 5-cycle case of the entropy coder, in
-which a group that waits behind a carry reaches the stored count one cycle
-later. That case would widen the window to 18 cycles, and the budget has not
-been checked against it.
+A group that follows a carried group by one cycle waits a cycle in front of
+the packers, so its own window is 18 cycles (``FlightWaitWindow``). Only a
+slice's last group can both carry and hold the next group back by one cycle,
+so the waiting group is always a slice's first group, which has 3 real pixels.
+Its window opens with a full gap and still holds at most 7 issues. A window of
+18 cycles that opens on a short group can hold 8 (two short gaps and five full
+ones span 17 cycles), but none of its groups waits, so none of them has the
+longer window. ``FlightIssued`` (7) is computed from these constants in
+``udc_pkg``. We add one group for the first request step of a slice that
+starts in the window and one spare, which gives 9.
+
+The rate buffer's checker counts loop exits in every window of 17 cycles and
+asserts at most 7 (``flight_bound_a``). The loop exit follows the issue by a
+fixed 7 cycles, so the count equals the issues of a window 7 cycles earlier.
+The entropy coder's checker counts the groups in flight directly, from each
+group's loop exit to its lengths plus the smux and store cycles of the table,
+so the count follows the coder's real latency, the wait included. It asserts
+at most 7 (``flight_a``), that only a slice's first group waits
+(``wait_slice_first_a``), and that a waiting group is taken unchanged in the
+next cycle (``wait_kept_a``). The smux latency and the store cycle are taken
+from the table and are not checked by these assertions.
 
 Packetizer
 ~~~~~~~~~~

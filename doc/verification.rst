@@ -294,6 +294,39 @@ none of these runs. We took 200,000 random pairs of valid sets, groups every
 slice's drain always ended at least 130 cycles before the new slice's last
 term fell due.
 
+Entropy coder wait and groups in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ec_slice_end_carry`` makes a slice's last group wait in the entropy coder.
+Its picture (``slice_end_spike``) is flat YCbCr 4:4:4 with a luma spike on the
+last pixel of every 64 pixels, whose sign alternates by line. At 12 bpc the
+lone real pixel of a slice's last group then codes 51 bits in MAP mode at QP
+0. The rates were chosen from the model's group trace so that substream 0 of
+that group ends 65 bits past the start of its open word, in four runs of
+slice width 64, 256 and 1,024 with one or four columns and three slice rows.
+The carried last word holds the next slice's first group for one cycle.
+
+The counter files of ``make test`` at seed 1 give the following counts.
+
+=================================  ======================  ====================
+Cover point                        ``ec_slice_end_carry``  Other cases run
+=================================  ======================  ====================
+``deferred_word_c`` (wait)         14, every slice change  0
+``flight_full_c`` (7 in flight)    14                      0
+``flight_near_c`` (6 in flight)    every run               every run
+``wait_window_over_c``             0                       14, in
+                                                           ``rbuf_smaller_drb``
+                                                           (16-pixel slices)
+=================================  ======================  ====================
+
+The other cases are ``rbuf_drb_timeline``, ``rbuf_smaller_drb``,
+``stall_margin``, ``chroma_420`` and ``random_1``. Seven groups in flight, the
+budget's ``FlightIssued``, were reached only in the cycles of a wait, and
+``flight_a`` held. ``wait_window_over_c`` shows that a window of 18 cycles
+without a wait does hold 8 loop exits, so the longer window must not be
+applied to every group. ``wait_slice_first_a`` and ``wait_kept_a`` held in
+every wait.
+
 Corner cases
 ~~~~~~~~~~~~
 

@@ -336,11 +336,13 @@ module udc_ec_chk
   deferred_word_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) e2_valid_q && !e2_take);
 
-  for (genvar count = 1; count <= FlightIssued; count++) begin : gen_flight
-    flight_level_c :
-    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-        flight_now == FlightCountW'(count));
-  end
+  flight_full_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      flight_now == FlightCountW'(FlightIssued));
+
+  flight_near_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      flight_now == FlightCountW'(FlightIssued - 1));
 
   slice_end_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) |ec_smux_word_last);
