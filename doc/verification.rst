@@ -306,7 +306,8 @@ that group ends 65 bits past the start of its open word, in four runs of
 slice width 64, 256 and 1,024 with one or four columns and three slice rows.
 The carried last word holds the next slice's first group for one cycle.
 
-The counter files of ``make test`` at seed 1 give the following counts.
+The counter files of the coverage build that ``make test`` uses, run at seed
+1 on the six cases named here (``dv/run_tests.sh --only``), give these counts.
 
 =================================  ======================  ====================
 Cover point                        ``ec_slice_end_carry``  Other cases run

@@ -40,7 +40,7 @@ module udc_ec_chk
   localparam int unsigned MaxSharedBits = 128;  // two chroma units in substream 1
   localparam int unsigned MaxWords = 4;
   localparam int unsigned FlightLenLag = 1 + PredEntryLatency + PredLoopCycles + MuxStepLatency + 1;
-  localparam int unsigned FlightCountW = 5;
+  localparam int unsigned FlightCountW = $clog2(FlightWaitWindow + 1);
 
   // RESET SEEN
   // Flops start random, so no property is evaluated before the first reset. The initial
