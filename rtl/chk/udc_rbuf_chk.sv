@@ -4,8 +4,6 @@ module udc_rbuf_chk
 #(
     parameter  int RecDepth,
     parameter  int WindowBytes,
-    parameter  int FlightWindow,
-    parameter  int FlightIssued,
     localparam int RecPtrW      = $clog2(RecDepth) + 1,
     localparam int WindowCountW = $clog2(WindowBytes + 1),
     localparam int BytePtrW     = $clog2(RbufBits / 8) + 1,
@@ -96,7 +94,7 @@ module udc_rbuf_chk
 );
 
   localparam int IdleSlotCycles = 3;
-  localparam int FlightCountW = $clog2(FlightWindow + 1);
+  localparam int FlightCountW = $clog2(FlightWaitWindow + 1);
   localparam int SramBytes = RbufBits / 8;
   localparam int SliceByteW = SliceBitsW - 3;
 
@@ -308,15 +306,22 @@ module udc_rbuf_chk
   // The room rule counts on at most FlightIssued groups between an issue and
   // the mux request its lengths trigger. A group leaves the loop a fixed time
   // after its issue, so the bound holds when no FlightWindow consecutive
-  // cycles carry more loop exits than that.
-  logic [FlightWindow-2:0] exit_history_q;
-  logic [FlightCountW-1:0] exits_in_window;
+  // cycles carry more loop exits than that. A group that waits behind a carry
+  // has a window one cycle longer, and the entropy coder's checker counts the
+  // groups in flight from the lengths themselves (flight_a).
+  if (FlightWindow - 1 >= GroupPix * (MinSliceWidth / GroupPix) + 2) begin : gen_two_short_gaps
+    $error("a flight window can hold two short line-end gaps");
+  end
+
+  logic [FlightWaitWindow-2:0] exit_history_q;
+  logic [    FlightCountW-1:0] exits_in_window;
+  logic [    FlightCountW-1:0] exits_in_wait_window;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exit_history_q <= '0;
     end else begin
-      exit_history_q <= {exit_history_q[FlightWindow-3:0], pred_rbuf_slot_valid};
+      exit_history_q <= {exit_history_q[FlightWaitWindow-3:0], pred_rbuf_slot_valid};
     end
   end
 
@@ -326,6 +331,8 @@ module udc_rbuf_chk
       exits_in_window = exits_in_window + FlightCountW'(exit_history_q[cycle]);
     end
   end
+
+  assign exits_in_wait_window = exits_in_window + FlightCountW'(exit_history_q[FlightWaitWindow-2]);
 
   flight_bound_a :
   assert property (@(posedge clk) disable iff (!checking)
@@ -377,13 +384,21 @@ module udc_rbuf_chk
   set_hold_c :
   cover property (@(posedge clk) disable iff (!checking) hold);
 
+  flight_window_full_c :
+  cover property (@(posedge clk) disable iff (!checking)
+      exits_in_window == FlightCountW'(FlightIssued));
+
+  // More exits than the budget in a window one cycle longer is harmless unless
+  // its first group waited behind a carry (flight_a).
+  wait_window_over_c :
+  cover property (@(posedge clk) disable iff (!checking)
+      exits_in_wait_window > FlightCountW'(FlightIssued));
+
 endmodule
 
 bind udc_rbuf udc_rbuf_chk #(
-    .RecDepth    (RecDepth),
-    .WindowBytes (WindowBytes),
-    .FlightWindow(FlightWindow),
-    .FlightIssued(FlightIssued)
+    .RecDepth   (RecDepth),
+    .WindowBytes(WindowBytes)
 ) u_rbuf_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
