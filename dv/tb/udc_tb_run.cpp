@@ -25,6 +25,9 @@ constexpr int kDeriveTimeout = 20000;
 constexpr long kProgressLimit = 200000;
 constexpr long kTailCycles = 3000;
 constexpr long kCycleLimit = 20000000;
+// A run ends this many cycles after the first checker failure, because a checker that fails
+// every cycle slows the simulation to a crawl and the run has failed already.
+constexpr long kFailureTailCycles = 5000;
 
 }  // namespace
 
@@ -350,16 +353,20 @@ RunReport Runner::go() {
   long expected_total = expected_bytes();
   int expected_for_reset = reset_frame_;
   const long limit = kProgressLimit + 4L * run_.sink.stall;
+  long first_failure = -1;
   try {
     for (;;) {
       open_ready_frames();
       do_actions();
       env_.tick();
       if (env_.sva_errors() > sva_seen_) {
-        if (sva_seen_ == 0)
+        if (sva_seen_ == 0) {
           rep_.fail("first RTL checker assertion failure seen by cycle " + std::to_string(env_.cycle() - 1));
+          first_failure = env_.cycle();
+        }
         sva_seen_ = env_.sva_errors();
       }
+      if (first_failure >= 0 && env_.cycle() - first_failure > kFailureTailCycles) break;
       if (env_.beats().size() != last_beats || env_.source_pos() != last_pos) {
         last_beats = env_.beats().size();
         last_pos = env_.source_pos();
