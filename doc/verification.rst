@@ -564,7 +564,10 @@ runs. The builds, the proofs and the row runs share the job count, which
 follows ``nproc``, and the rows with the longest base runs start first. A
 test that hits its wall-clock limit (``TEST_TIMEOUT``, or ``UNIT_TIMEOUT`` per
 unit scenario) is no kill and fails the step. The testbench's cycle watchdog
-is a kill.
+is a kill. A top-level run ends 5,000 cycles after its first checker failure,
+because m52 (every packer group carries) fails the entropy coder's checker in
+every cycle, and its ``random_1`` run was still going at cycle 362,201 when it
+hit the 1,500 s limit on a loaded machine.
 
 In the first run with select builds, the rows gave the results of the builds
 per row: 51 killed and the six known survivors (m02 and m21 waived, m12, m50,
