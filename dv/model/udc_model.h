@@ -180,6 +180,8 @@ DerivedRegs derived_registers(const Derived& drv);
 
 // D for a given Drb and gap
 int latency_for(const Derived& drv, int drb, int gap);
+// slice-start credit J from Drb0 = Drb + J, taken only from the slack above the smallest valid K
+int credit_for(const Derived& drv, int drb0);
 
 // FORMAT
 struct Format {

@@ -130,6 +130,10 @@ const char* mode_name(Mode mode) {
   return "?";
 }
 
+int credit_for(const Derived& drv, int drb0) {
+  return std::clamp(drb0 - drv.M - 1 - std::max(1, drv.Xs), 0, kCreditMax);
+}
+
 int latency_for(const Derived& drv, int drb, int gap) {
   const int span = drb + drv.Xs + drv.J;
   return drv.dlim + kPipeCycles + 3 * span + gap * (span / drv.G + 2);
@@ -149,7 +153,7 @@ Status derive(const Config& cfg, Derived& drv, const ImplSupports& impl, const R
   for (int cand = 0; latency_for(drv, cand, cfg.gap) <= drv.Dmax; ++cand) drb = cand;
 
   // credit only from the slack above the smallest valid K, so no configuration stops validating
-  drv.J = std::clamp(drb - drv.M - 1 - std::max(1, drv.Xs), 0, kCreditMax);
+  drv.J = credit_for(drv, drb);
   drb -= drv.J;
   derive_delays(cfg, drv, std::max(drb, 0));
   if (drb < 0 || !delays_ok(drv, drb)) return drv.status = Status::Latency;

@@ -284,8 +284,8 @@ DecodeResult decode(const uint8_t* data, size_t size, const DecodeOptions& opt) 
     return res;
   }
   // Drb + J is Drb0 whatever the gap, so the header fixes J as the encoder derived it.
-  const int credit = std::clamp(hdr.Drb + hdr.J - drv.M - 1 - std::max(1, drv.Xs), 0, kCreditMax);
-  if (hdr.chunk_size != drv.chunk_size || hdr.Drb != drv.Drb || hdr.J != drv.J || hdr.J != credit ||
+  if (hdr.chunk_size != drv.chunk_size || hdr.Drb != drv.Drb || hdr.J != drv.J ||
+      hdr.J != credit_for(drv, hdr.Drb + hdr.J) ||
       hdr.K != drv.K || hdr.M != drv.M) {
     res.error = "header derived values disagree with the derivation";
     return res;
