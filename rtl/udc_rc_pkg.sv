@@ -24,11 +24,52 @@ package udc_rc_pkg;
     UnitsTwoSub = 2'd3
   } units_e;
 
+  // Cycles from a set's load strobe to the first cycle in which its derived values are current.
+  // The strobe comes a cycle after the write, so this must stay below CfgSettleCycles.
+  localparam int unsigned SetLoadCycles = 3;
+
   localparam rc_head_t SatMax = rc_head_t'((1 << (SatW - 1)) - 1);
   localparam rc_head_t SatMin = -rc_head_t'(1 << (SatW - 1));
 
-  // Fields of a set, copied from cfg_sets, and the floors and budgets that take only shifts and
-  // adds of its fields.
+  // Fields of a set that the controller reads, copied from cfg_sets with no logic ahead of the
+  // load enable.
+  typedef struct packed {
+    logic [QpTableEntries-1:0][QpW-1:0]    qp_table;
+    logic signed [QpW-1:0]                 first_line_offset;
+    logic [QpW-1:0]                        qp_max;
+    logic [QpW-1:0]                        flat_qp;
+    logic [NumThresholds-1:0][BufferW-1:0] thresh;
+    logic [2:0]                            slice_cols;
+    logic [BpcW-1:0]                       bpc;
+    udc_chroma_e                           chroma;
+    logic [PicHeightW-1:0]                 pic_height;
+    logic [SliceHeightW-1:0]               slice_height;
+    logic [GroupW-1:0]                     groups;
+    logic [SliceGroupW-1:0]                slice_groups;
+    logic [SliceBitsW-1:0]                 slice_bits;
+    logic [ChunkW-1:0]                     chunk_size;
+    logic [ReserveW-1:0]                   mux_reserve;
+    logic [DelayW-1:0]                     removal_delay;
+    logic [CreditW-1:0]                    credit;
+    logic [RateQW-1:0]                     rate_q;
+    logic [GroupW-1:0]                     rate_r;
+  } rc_raw_t;
+
+  // Values formed from the raw copy one cycle later: the floors and budgets that take only
+  // compares, shifts and adds of its fields.
+  typedef struct packed {
+    logic [QpTableEntries-1:0][QpW-1:0] table_norm;
+    logic [NumThresholds-1:0]           start_flags;
+    logic                               multi_col;
+    logic                               odd_last_row;
+    logic                               single_row;
+    rc_bits_t                           room_base;
+    logic [SliceGroupW+4:0]             slice_floor;
+    logic [GroupW+4:0]                  unit_floor;
+    rc_bits_t                           line_room;
+  } rc_formed_t;
+
+  // A set as the controller reads it, the raw fields beside the formed values.
   typedef struct packed {
     logic [QpTableEntries-1:0][QpW-1:0]    table_norm;         // min(qp_table, QPmax)
     logic signed [QpW-1:0]                 first_line_offset;
@@ -54,7 +95,7 @@ package udc_rc_pkg;
     logic [GroupW-1:0]                     rate_r;
   } rc_set_t;
 
-  // Values derived from the copy one cycle later. With one column E(n) = SB - X - Z(n) over
+  // Values derived from the set one cycle after the formed values. With one column E(n) = SB - X - Z(n) over
   // the slice. With more, E(n) ends every line l at (l + 1) x B - X, so a line start steps E
   // by B - Z(line) plus its first group, from E(-1) = -X.
   typedef struct packed {

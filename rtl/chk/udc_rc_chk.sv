@@ -3,6 +3,7 @@
 /* verilator lint_off SYNCASYNCNET */
 module udc_rc_chk
   import udc_pkg::*;
+  import udc_rc_pkg::SetLoadCycles;
 #(
     parameter int unsigned HeadBitsW = 16,
     parameter int unsigned RecordW   = 3 * RcW + 2 * HeadBitsW,
@@ -11,6 +12,7 @@ module udc_rc_chk
     input logic clk,
     input logic rst_n,
     input udc_cfg_sets_t cfg_sets,
+    input logic [1:0] cfg_sets_load,
     input logic pred_rc_qp_req_valid,
     input udc_gtag_t pred_rc_qp_req_tag,
     input logic rc_pred_qp_valid,
@@ -171,6 +173,22 @@ module udc_rc_chk
     end
   end
 
+  // Load strobes of the last SetLoadCycles cycles, this one included
+  logic [1:0][SetLoadCycles-1:0] load_recent;
+  logic [1:0][SetLoadCycles-1:1] load_recent_q;
+
+  for (genvar set = 0; set < 2; set++) begin : gen_load_recent
+    assign load_recent[set] = {load_recent_q[set], cfg_sets_load[set]};
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        load_recent_q[set] <= '0;
+      end else begin
+        load_recent_q[set] <= load_recent[set][SetLoadCycles-2:0];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       qp_max_q1     <= '0;
@@ -211,6 +229,12 @@ module udc_rc_chk
       cfg_prev_q[pred_rc_qp_req_tag.set_id] &&
       stable_q[pred_rc_qp_req_tag.set_id] >= StableW'(SettleCount))
   else $error("set written less than %0d cycles before a request", CfgSettleCycles);
+
+  // The set registers of the controller take SetLoadCycles from the strobe to the derived values.
+  request_set_loaded_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pred_rc_qp_req_valid |-> load_recent[pred_rc_qp_req_tag.set_id] == '0)
+  else $error("request within %0d cycles of its set's load strobe", SetLoadCycles);
 
   removal_delay_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
@@ -782,6 +806,7 @@ bind udc_rc udc_rc_chk u_rc_chk (
     .clk(clk),
     .rst_n(rst_n),
     .cfg_sets(cfg_sets),
+    .cfg_sets_load(cfg_sets_load),
     .pred_rc_qp_req_valid(pred_rc_qp_req_valid),
     .pred_rc_qp_req_tag(pred_rc_qp_req_tag),
     .rc_pred_qp_valid(rc_pred_qp_valid),

@@ -364,7 +364,9 @@ int RcTest::run() {
           pack_cfg(cfg_bits_, s.set, frames_[s.frame].cfg, frames_[s.frame].drv);
           to_port(top_->cfg_sets, cfg_bits_);
           set_frame[s.set] = s.frame;
-          blocked_until = static_cast<long>(cycle) + kCfgSettleCycles;
+          // The port shows the set in the cycle of the write here, which in the core is the
+          // cycle after udc_cfg's write, so the first request may come one cycle sooner.
+          blocked_until = static_cast<long>(cycle) + kCfgSettleCycles - 1;
           ++set_writes_;
         }
       }
