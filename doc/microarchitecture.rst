@@ -151,6 +151,28 @@ loop exit, at least one cycle before the QP request of the group three later.
 ``RcStuffLatency`` (1) cycle later, and raises ``rc_stat_overflow`` if ``C(n)``
 ever passes ``cap(n)``.
 
+The rate controller keeps three registers per set in ``udc_rc_set``:
+
+=================  ===========================================  ==============
+Register           Contents                                     Loads
+=================  ===========================================  ==============
+``raw_q``          the set's fields that the controller reads   on the strobe
+``formed_q``       QP table clamped to ``QPmax``, start flags,  1 cycle later
+                   ``Z(-1)``, a line's chroma floor and the
+                   budgets before the floors
+``derived_q``      first-line table, ``E(-1)``, line steps and  2 cycles later
+                   the slice-start credit
+=================  ===========================================  ==============
+
+Only the load enable is placed between ``cfg_sets`` and ``raw_q``, because
+``cfg_sets`` reaches a slice core's port late and fans out to every unit.
+Each later stage loads on the strobe delayed in a flop. The derived values
+are therefore current ``SetLoadCycles`` (3) cycles after the strobe, which is
+the first cycle in which a request of the set may come, ``CfgSettleCycles``
+after udc_cfg writes it. The controller has no spare cycle left within that
+bound. The checker asserts that no request comes within ``SetLoadCycles``
+cycles of its set's strobe, beside the settle bound itself.
+
 Reconstruction loop
 ~~~~~~~~~~~~~~~~~~~
 

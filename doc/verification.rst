@@ -757,8 +757,9 @@ Invariant              Claim                                            Checker 
 ``counters_p``         the harness's positions, counters and group      none (harness only)
                        history agree, and nothing moves before the
                        set settles
-``set_copy_p``         the set registers and their derived values hold  none (one set only)
-                       the set from the second and third cycle on
+``set_copy_p``         the raw copy, the formed values and the derived  none (one set only)
+                       values hold the set from the second, third and
+                       fourth cycle on
 ``request_state_p``    the request side holds ``E(p - 1)``, the         none
                        margins of ``p - 2``, the rates and steps of
                        ``p - 2`` and ``p - 1``, the group count and
