@@ -95,9 +95,9 @@ package udc_rc_pkg;
     logic [GroupW-1:0]                     rate_r;
   } rc_set_t;
 
-  // Values derived from the set one cycle after the formed values. With one column E(n) = SB - X - Z(n) over
-  // the slice. With more, E(n) ends every line l at (l + 1) x B - X, so a line start steps E
-  // by B - Z(line) plus its first group, from E(-1) = -X.
+  // Values derived from the set one cycle after the formed values. With one column
+  // E(n) = SB - X - Z(n) over the slice. With more, E(n) ends every line l at (l + 1) x B - X,
+  // so a line start steps E by B - Z(line) plus its first group, from E(-1) = -X.
   typedef struct packed {
     logic [QpTableEntries-1:0][QpW-1:0] table_first;  // with the first-line offset
     rc_bits_t room_start;  // E(-1)
