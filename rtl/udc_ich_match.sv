@@ -36,17 +36,13 @@ module udc_ich_match
   // COLOUR INPUTS
   udc_pixel_t [GroupPix-1:0] group_pix;
   udc_pixel_t [ Entries-1:0] history;
-  logic       [GroupPix-1:0] group_luma_top;
-  logic       [ Entries-1:0] history_luma_top;
 
   always_comb begin
     for (int j = 0; j < GroupPix; j++) begin
-      group_pix[j]      = luma_trim(ife_ich_group.pix[j]);
-      group_luma_top[j] = |ife_ich_group.pix[j][0][SampleW-1:InSampleW];
+      group_pix[j] = luma_trim(ife_ich_group.pix[j]);
     end
     for (int e = 0; e < Entries; e++) begin
-      history[e]          = luma_trim(store_match_colour_q[e]);
-      history_luma_top[e] = |store_match_colour_q[e][0][SampleW-1:InSampleW];
+      history[e] = luma_trim(store_match_colour_q[e]);
     end
   end
 
@@ -81,14 +77,16 @@ module udc_ich_match
   end
 
   // STAGE 0: ARRIVAL
-  udc_gtag_t                 tag_d1;
-  udc_pixel_t [GroupPix-1:0] pix_d1;
-  logic       [ NumComp-1:0] wide_d1;
-  logic                      enable_d1;
+  udc_gtag_t                     tag_d1;
+  udc_ich_stage_t                stage_d1;
+  udc_pixel_t     [GroupPix-1:0] pix_d1;
 
-  assign tag_d1    = ife_ich_group.tag;
-  assign wide_d1   = set_wide_q[tag_d1.set_id];
-  assign enable_d1 = set_enable_q[tag_d1.set_id];
+  assign tag_d1               = ife_ich_group.tag;
+  assign stage_d1.slice_first = tag_d1.slice_first;
+  assign stage_d1.first_line  = tag_d1.first_line;
+  assign stage_d1.last_pix    = tag_d1.last_pix;
+  assign stage_d1.enable      = set_enable_q[tag_d1.set_id];
+  assign stage_d1.wide        = set_wide_q[tag_d1.set_id];
 
   // padding repeats the last real pixel
   always_comb begin
@@ -98,13 +96,9 @@ module udc_ich_match
   end
 
   // STAGE 1 REGISTERS
-  logic                      valid_q1;
-  logic                      slice_first_q1;
-  logic                      first_line_q1;
-  logic       [         1:0] last_pix_q1;
-  logic                      enable_q1;
-  logic       [ NumComp-1:0] wide_q1;
-  udc_pixel_t [GroupPix-1:0] pix_q1;
+  logic                          valid_q1;
+  udc_ich_stage_t                stage_q1;
+  udc_pixel_t     [GroupPix-1:0] pix_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,25 +108,24 @@ module udc_ich_match
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_q1 <= StageIdle;
+    end else if (ife_ich_group_valid) begin
+      stage_q1 <= stage_d1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (ife_ich_group_valid) begin
-      slice_first_q1 <= tag_d1.slice_first;
-      first_line_q1  <= tag_d1.first_line;
-      last_pix_q1    <= tag_d1.last_pix;
-      enable_q1      <= enable_d1;
-      wide_q1        <= wide_d1;
-      pix_q1         <= pix_d1;
+      pix_q1 <= pix_d1;
     end
   end
 
   // STAGE 2 REGISTERS
-  logic                      valid_q2;
-  logic                      slice_first_q2;
-  logic                      first_line_q2;
-  logic       [         1:0] last_pix_q2;
-  logic                      enable_q2;
-  logic       [ NumComp-1:0] wide_q2;
-  udc_pixel_t [GroupPix-1:0] pix_q2;
+  logic                          valid_q2;
+  udc_ich_stage_t                stage_q2;
+  udc_pixel_t     [GroupPix-1:0] pix_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,14 +135,17 @@ module udc_ich_match
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_q2 <= StageIdle;
+    end else if (valid_q1) begin
+      stage_q2 <= stage_q1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q1) begin
-      slice_first_q2 <= slice_first_q1;
-      first_line_q2  <= first_line_q1;
-      last_pix_q2    <= last_pix_q1;
-      enable_q2      <= enable_q1;
-      wide_q2        <= wide_q1;
-      pix_q2         <= pix_q1;
+      pix_q2 <= pix_q1;
     end
   end
 
@@ -168,10 +164,13 @@ module udc_ich_match
 
   // A group that starts a slice sees an empty history, so it never hits. Its lookups are
   // not gated.
-  always_ff @(posedge clk) begin
-    if (valid_q2) begin
-      enable_q3   <= enable_q2 && !slice_first_q2;
-      last_pix_q3 <= last_pix_q2;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q3   <= 1'b0;
+      last_pix_q3 <= '0;
+    end else if (valid_q2) begin
+      enable_q3   <= stage_q2.enable && !stage_q2.slice_first;
+      last_pix_q3 <= stage_q2.last_pix;
     end
   end
 
@@ -189,25 +188,25 @@ module udc_ich_match
   logic            [LookupCountW-1:0]          lookup_count_q;
 
   assign lookup = lookup_decode(
-      ife_ich_group_valid, tag_d1.last_pix, valid_q1, last_pix_q1, valid_q2, last_pix_q2
+      ife_ich_group_valid, tag_d1.last_pix, valid_q1, stage_q1.last_pix, valid_q2, stage_q2.last_pix
   );
 
   always_comb begin
     case (lookup.pixel)
       2'd2: begin
         lookup_pix         = pix_q2[GroupPix-1];
-        lookup_wide        = wide_q2;
-        lookup_slice_first = slice_first_q2;
+        lookup_wide        = stage_q2.wide;
+        lookup_slice_first = stage_q2.slice_first;
       end
       2'd1: begin
         lookup_pix         = pix_q1[1];
-        lookup_wide        = wide_q1;
-        lookup_slice_first = slice_first_q1;
+        lookup_wide        = stage_q1.wide;
+        lookup_slice_first = stage_q1.slice_first;
       end
       default: begin
         lookup_pix         = pix_d1[0];
-        lookup_wide        = wide_d1;
-        lookup_slice_first = tag_d1.slice_first;
+        lookup_wide        = stage_d1.wide;
+        lookup_slice_first = stage_d1.slice_first;
       end
     endcase
   end
@@ -260,13 +259,13 @@ module udc_ich_match
   // OUTPUTS
   assign match_window_set_wide_q    = set_wide_q;
   assign match_window_valid_q1      = valid_q1;
-  assign match_window_last_pix_q1   = last_pix_q1;
-  assign match_window_wide_q1       = wide_q1;
+  assign match_window_last_pix_q1   = stage_q1.last_pix;
+  assign match_window_wide_q1       = stage_q1.wide;
   assign match_window_second_q1     = pix_q1[1];
   assign match_window_valid_q2      = valid_q2;
-  assign match_window_first_line_q2 = first_line_q2;
-  assign match_window_last_pix_q2   = last_pix_q2;
-  assign match_window_wide_q2       = wide_q2;
+  assign match_window_first_line_q2 = stage_q2.first_line;
+  assign match_window_last_pix_q2   = stage_q2.last_pix;
+  assign match_window_wide_q2       = stage_q2.wide;
   assign match_window_pix_q2        = pix_q2;
   assign match_select_valid_q3      = valid_q3;
   assign match_select_enable_q3     = enable_q3;
@@ -276,6 +275,6 @@ module udc_ich_match
 
   // UNUSED INPUTS
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_sets, tag_d1, group_luma_top, history_luma_top};
+  assign unused_inputs = ^{cfg_sets, tag_d1};
 
 endmodule

@@ -91,6 +91,26 @@ package udc_ich_pkg;
     return trimmed;
   endfunction
 
+  // STAGE CONTROL
+  // Fields of a group's stage register that steer the lookup, the store strobes and the
+  // select. They are reset, and the pixels beside them are not.
+  typedef struct packed {
+    logic                 slice_first;
+    logic                 first_line;
+    logic [PixIndexW-1:0] last_pix;
+    logic                 enable;       // ich_en and 4:4:4
+    logic [NumComp-1:0]   wide;
+  } udc_ich_stage_t;
+
+  // no history, no line above, one real pixel, no hit
+  localparam udc_ich_stage_t StageIdle = '{
+      slice_first: 1'b1,
+      first_line: 1'b1,
+      last_pix: '0,
+      enable: 1'b0,
+      wide: '0
+  };
+
   // LOOKUP ORDER
   typedef struct packed {
     logic                 serve_first;   // pixel 0 of the arriving group

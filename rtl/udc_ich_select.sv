@@ -90,10 +90,28 @@ module udc_ich_select
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (match_select_valid_q3) begin
-      ich_pred_cand <= cand_d4;
+  // The hit steers the predictor's mode, so it is reset. Indices and colours are data.
+  logic                                         cand_hit_q;
+  logic       [GroupPix-1:0][HistoryIndexW-1:0] cand_index_q;
+  udc_pixel_t [GroupPix-1:0]                    cand_colour_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_hit_q <= 1'b0;
+    end else if (match_select_valid_q3) begin
+      cand_hit_q <= cand_d4.hit;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (match_select_valid_q3) begin
+      cand_index_q  <= cand_d4.index;
+      cand_colour_q <= cand_d4.colour;
+    end
+  end
+
+  assign ich_pred_cand.hit    = cand_hit_q;
+  assign ich_pred_cand.index  = cand_index_q;
+  assign ich_pred_cand.colour = cand_colour_q;
 
 endmodule

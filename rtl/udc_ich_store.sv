@@ -23,12 +23,10 @@ module udc_ich_store
 
   // COLOUR INPUTS
   udc_pixel_t [GroupPix-1:0] rec_pix;
-  logic       [GroupPix-1:0] rec_luma_top;
 
   always_comb begin
     for (int j = 0; j < GroupPix; j++) begin
-      rec_pix[j]      = luma_trim(pred_ich_rec_pix[j]);
-      rec_luma_top[j] = |pred_ich_rec_pix[j][0][SampleW-1:InSampleW];
+      rec_pix[j] = luma_trim(pred_ich_rec_pix[j]);
     end
   end
 
@@ -190,6 +188,6 @@ module udc_ich_store
 
   // UNUSED INPUTS
   logic unused_inputs;
-  assign unused_inputs = ^{pred_ich_rec_tag, rec_luma_top};
+  assign unused_inputs = ^{pred_ich_rec_tag};
 
 endmodule

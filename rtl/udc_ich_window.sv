@@ -27,21 +27,15 @@ module udc_ich_window
   udc_pixel_t [AboveWindow-1:0] above;
   udc_pixel_t [AboveWindow-1:0] history;
   udc_pixel_t                   group_first;
-  logic       [AboveWindow-1:0] above_luma_top;
-  logic       [AboveWindow-1:0] history_luma_top;
-  logic                         group_luma_top;
 
   always_comb begin
     for (int d = 0; d < AboveWindow; d++) begin
-      above[d]            = luma_trim(lbuf_ich_above[d]);
-      above_luma_top[d]   = |lbuf_ich_above[d][0][SampleW-1:InSampleW];
-      history[d]          = luma_trim(store_window_colour_q[d]);
-      history_luma_top[d] = |store_window_colour_q[d][0][SampleW-1:InSampleW];
+      above[d]   = luma_trim(lbuf_ich_above[d]);
+      history[d] = luma_trim(store_window_colour_q[d]);
     end
   end
 
-  assign group_first    = luma_trim(ife_ich_group.pix[0]);
-  assign group_luma_top = |ife_ich_group.pix[0][0][SampleW-1:InSampleW];
+  assign group_first = luma_trim(ife_ich_group.pix[0]);
 
   // STAGE REGISTERS OF THE HISTORY COMPARE
   logic                      valid_q1;
@@ -160,7 +154,7 @@ module udc_ich_window
 
   // UNUSED INPUTS
   logic unused_inputs;
-  assign unused_inputs = ^{ife_ich_group, above_luma_top, history_luma_top, group_luma_top};
+  assign unused_inputs = ^{ife_ich_group};
 
   // The checker reads the serve flags from the history compare.
   logic unused_serve;
