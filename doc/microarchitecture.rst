@@ -273,9 +273,10 @@ window parts by entry. The window part decodes the lookup order itself from the
 group port and the match's stage registers, which costs a few gates and keeps
 the signals between the two registered. Both parts decode it with the same
 function (``lookup_decode`` in ``udc_ich_pkg.sv``), so they write the same
-result slot. ``make synth`` gives 25,315 cells for the match part, 20,419 for
-the window part and 6,694 for the select, so each part is small enough to be
-laid out at full size. None of the four has a finished layout yet.
+result slot. ``make synth`` gives 26,030 cells for the match part, 19,451 for
+the window part and 6,466 for the select, so each part is small enough to be
+laid out at full size. The select and the store have layouts of earlier RTL,
+and the match and window parts have none.
 
 =====  ================================================================
 Cycle  Work
@@ -326,6 +327,27 @@ group port and the others from the stage registers:
   the comparators and the select. The match and window parts clear it again on
   the history they receive, so that they need no constant from the store when
   synthesized alone.
+
+The control state of the unit is reset. The stage 1 and 2 registers keep
+their control fields in one packed struct (``udc_ich_stage_t``), which resets
+to an idle group:
+
+===============  ===========  ==============================================
+Field            Reset value  Steers
+===============  ===========  ==============================================
+``slice_first``  1            history clear, lookup count, stage 3 enable
+``first_line``   1            window compare in the window part
+``last_pix``     0            serve order, result slot, select slot map
+``enable``       0            stage 3 enable
+``wide``         0            shift per component in the comparators
+===============  ===========  ==============================================
+
+The valids, the stage 3 enable and ``last_pix``, the lookup count, the set
+registers, the pending count and distinct counts, the history valid bits and
+the candidate's ``hit`` are reset as well. Pixels, result slots, colour
+copies and the colours of the queue and the history are not. They are read
+only under a valid or valid bit that is reset, so their value before the
+first write is never used.
 
 Entropy coder
 ~~~~~~~~~~~~~
