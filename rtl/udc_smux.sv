@@ -34,7 +34,8 @@ module udc_smux
   localparam int SubW = 2;
   localparam int Runs = 2 * NumSubstreams;  // substream runs of two steps
   localparam int RunIndexW = 3;
-  localparam int RunSumW = 6;
+  localparam int RunEndW = 3;  // run ends saturate at RunEndTop
+  localparam int RunEndTop = Lanes + 1;
 
   // Before its words are requested a substream holds about (M + 1) x maxSe
   // bits of its slice, 165 words with maxSe = 98 and M = 26. The next slice
@@ -367,7 +368,9 @@ module udc_smux
   logic                                      plan_head_valid;
   logic                                      plan_next_valid;
   logic  [         Runs-1:0][WordCountW-1:0] run_words;
-  logic  [         Runs-1:0][   RunSumW-1:0] run_end;
+  logic  [         Runs-1:0][   RunEndW-1:0] run_clip;
+  logic  [         Runs-1:0][   RunEndW-1:0] run_end;
+  logic  [         Runs-1:0][       LaneW:0] run_edge;
   logic  [         Runs-1:0][WordCountW-1:0] run_left;
   logic  [        Lanes-1:0]                 lane_valid;
   logic  [        Lanes-1:0][      SubW-1:0] lane_sub;
@@ -383,36 +386,63 @@ module udc_smux
   logic                                      plan_slice_end;
   logic  [          LaneW:0]                 plan_count;
 
-  assign plan_head       = sq_head_q;
-  assign plan_next       = sq_next_q;
+  assign plan_head = sq_head_q;
+  assign plan_next = sq_next_q;
   assign plan_head_valid = sq_count != '0;
   assign plan_next_valid = (sq_count > StepPtrW'(1)) && !plan_head.last;
 
+  // Run ends are kept saturated at one above the lane count, which is all
+  // the plan needs, so the head and next sums form side by side in narrow
+  // adders instead of one chain of six.
+  function automatic logic [RunEndW-1:0] clip_add(input logic [RunEndW-1:0] a,
+                                                  input logic [RunEndW-1:0] b);
+    logic [RunEndW:0] sum;
+
+    sum = (RunEndW + 1)'(a) + (RunEndW + 1)'(b);
+    return (sum > (RunEndW + 1)'(RunEndTop)) ? RunEndW'(RunEndTop) : RunEndW'(sum);
+  endfunction
+
   always_comb begin
-    logic [  RunSumW-1:0] run_sum;
-    logic [  RunSumW-1:0] run_start;
-    logic [  RunSumW-1:0] room;
+    logic [  RunEndW-1:0] head_pair;
+    logic [  RunEndW-1:0] next_pair;
+    logic [  RunEndW-1:0] next_total;
     logic [RunIndexW-1:0] run;
 
-    run_sum = '0;
     for (int j = 0; j < Runs; j++) begin
       if (j < NumSubstreams) begin
         run_words[j] = plan_head_valid ? plan_head.words[j] : '0;
       end else begin
         run_words[j] = plan_next_valid ? plan_next.words[j-NumSubstreams] : '0;
       end
-      run_start = run_sum;
-      run_sum = run_sum + RunSumW'(run_words[j]);
-      run_end[j] = run_sum;
-      room = (run_start >= RunSumW'(Lanes)) ? '0 : RunSumW'(Lanes) - run_start;
-      run_left[j] = (RunSumW'(run_words[j]) > room) ? run_words[j] - WordCountW'(room) : '0;
+      run_clip[j] = (run_words[j] > WordCountW'(RunEndTop)) ? RunEndW'(RunEndTop) :
+          RunEndW'(run_words[j]);
+    end
+
+    head_pair  = clip_add(run_clip[0], run_clip[1]);
+    next_pair  = clip_add(run_clip[3], run_clip[4]);
+    next_total = clip_add(next_pair, run_clip[5]);
+    run_end[0] = run_clip[0];
+    run_end[1] = head_pair;
+    run_end[2] = clip_add(head_pair, run_clip[2]);
+    run_end[3] = clip_add(run_end[2], run_clip[3]);
+    run_end[4] = clip_add(run_end[2], next_pair);
+    run_end[5] = clip_add(run_end[2], next_total);
+
+    // Lane edges and words left
+    for (int j = 0; j < Runs; j++) begin
+      logic [WordCountW:0] reach;
+
+      run_edge[j] = (run_end[j] > RunEndW'(Lanes)) ? (LaneW + 1)'(Lanes) : (LaneW + 1)'(run_end[j]);
+      reach = (WordCountW + 1)'(run_words[j]) + ((j == 0) ? '0 : (WordCountW + 1)'(run_edge[j-1]));
+      run_left[j] = (reach > (WordCountW + 1)'(Lanes)) ?
+          WordCountW'(reach - (WordCountW + 1)'(Lanes)) : '0;
     end
 
     for (int lane = 0; lane < Lanes; lane++) begin
-      lane_valid[lane] = run_end[Runs-1] > RunSumW'(lane);
+      lane_valid[lane] = run_end[Runs-1] > RunEndW'(lane);
       run = RunIndexW'(Runs - 1);
       for (int j = Runs - 1; j >= 0; j--) begin
-        if (run_end[j] > RunSumW'(lane)) begin
+        if (run_end[j] > RunEndW'(lane)) begin
           run = RunIndexW'(j);
         end
       end
@@ -429,13 +459,10 @@ module udc_smux
       end
     end
 
+    // A substream takes the lanes of its head run and of its next run.
     for (int sub = 0; sub < NumSubstreams; sub++) begin
-      sub_need[sub] = '0;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (lane_valid[lane] && (lane_sub[lane] == SubW'(sub))) begin
-          sub_need[sub] = sub_need[sub] + (LaneW + 1)'(1);
-        end
-      end
+      sub_need[sub] = run_edge[sub] - ((sub == 0) ? '0 : run_edge[sub-1]) +
+          run_edge[sub+NumSubstreams] - run_edge[sub+NumSubstreams-1];
     end
   end
 
@@ -473,12 +500,11 @@ module udc_smux
   end
 
   assign plan_go = plan_head_valid && (sub_ok == '1);
-  assign plan_head_done = run_end[NumSubstreams-1] <= RunSumW'(Lanes);
-  assign plan_next_done = plan_next_valid && (run_end[Runs-1] <= RunSumW'(Lanes));
+  assign plan_head_done = run_end[NumSubstreams-1] <= RunEndW'(Lanes);
+  assign plan_next_done = plan_next_valid && (run_end[Runs-1] <= RunEndW'(Lanes));
   assign plan_slice_end = plan_go && ((plan_head_done && plan_head.last) ||
                                        (plan_next_done && plan_next.last));
-  assign plan_count = (run_end[Runs-1] > RunSumW'(Lanes)) ?
-      (LaneW + 1)'(Lanes) : (LaneW + 1)'(run_end[Runs-1]);
+  assign plan_count = run_edge[Runs-1];
 
   // STEP QUEUE UPDATE
   always_comb begin

@@ -28,6 +28,7 @@ module udc_smux_fifo
   localparam int RowW = Lanes * MuxWordW;
   localparam int LastDepth = 2;  // slice ends held at once
   localparam int WindowSlotW = $clog2(WindowWords);
+  localparam int PopCounts = 2 ** (LaneW + 1);  // every value of pop_count
 
   typedef logic [Lanes-1:0][MuxWordW-1:0] row_t;
   typedef logic [WindowWords-1:0][MuxWordW-1:0] window_t;
@@ -212,6 +213,29 @@ module udc_smux_fifo
     end
   end
 
+  // POP SELECT
+  // The pop count arrives late in the cycle, so the read pointers and the
+  // slice-last compare are formed for every count from the flops, and the
+  // decoded count only selects among them.
+  logic [PopCounts-1:0]              pop_hot;
+  logic [PopCounts-1:0][   PtrW-1:0] rd_ptr_sum;
+  logic [PopCounts-1:0][WindowW-1:0] window_rd_sum;
+  logic [PopCounts-1:0]              last_passed;
+  logic [     PtrW-1:0]              rd_ptr_next;
+  logic [  WindowW-1:0]              window_rd_next;
+
+  always_comb begin
+    rd_ptr_next    = '0;
+    window_rd_next = '0;
+    for (int count = 0; count < PopCounts; count++) begin
+      pop_hot[count]       = pop_count == (LaneW + 1)'(count);
+      rd_ptr_sum[count]    = rd_ptr_q + PtrW'(count);
+      window_rd_sum[count] = window_rd_q + WindowW'(count);
+      rd_ptr_next          = rd_ptr_next | (pop_hot[count] ? rd_ptr_sum[count] : '0);
+      window_rd_next       = window_rd_next | (pop_hot[count] ? window_rd_sum[count] : '0);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_wr_q <= '0;
@@ -219,8 +243,8 @@ module udc_smux_fifo
       rd_ptr_q    <= '0;
     end else if (pointer_en) begin
       window_wr_q <= window_wr_q + (f1_valid_q ? WindowW'(f1_count_q) : '0);
-      window_rd_q <= window_rd_q + WindowW'(pop_count);
-      rd_ptr_q    <= rd_ptr_q + PtrW'(pop_count);
+      window_rd_q <= window_rd_next;
+      rd_ptr_q    <= rd_ptr_next;
     end
   end
 
@@ -250,10 +274,16 @@ module udc_smux_fifo
   logic                           last_slot;
   logic                           last_en;
 
+  always_comb begin
+    for (int count = 0; count < PopCounts; count++) begin
+      last_passed[count] = PtrW'(count) > last_offset;
+    end
+  end
+
   assign last_valid    = last_count_q != '0;
   assign last_offset   = last_pos_q[0] - rd_ptr_q;
   assign last_push_pos = wr_ptr_q + PtrW'(push_count) - PtrW'(1);
-  assign last_pop      = last_valid && (PtrW'(pop_count) > last_offset);
+  assign last_pop      = last_valid && ((pop_hot & last_passed) != '0);
   assign last_slot     = 1'(last_count_q - 2'(last_pop));
   assign last_en       = push_last || last_pop;
 

@@ -154,6 +154,22 @@ module udc_smux_chk
   assert property (@(posedge clk) disable iff (!checking) StepPtrW'(sq_pop) <= sq_count)
   else $error("step queue underflow");
 
+  // A step requests at most the words of the longest unit with an empty
+  // funnel, 8 at 7-bit lengths.
+  localparam int StepWordsMax = (2 ** SsLenW + MuxWordW - 2) / MuxWordW;
+
+  for (genvar sub = 0; sub < NumSubstreams; sub++) begin : gen_step_words
+    step_head_words_a :
+    assert property (@(posedge clk) disable iff (!checking)
+        sq_count != '0 |-> sq_head_q[4*sub+:4] <= 4'(StepWordsMax))
+    else $error("substream %0d: head step holds more than %0d words", sub, StepWordsMax);
+
+    step_next_words_a :
+    assert property (@(posedge clk) disable iff (!checking)
+        sq_count > StepPtrW'(1) |-> sq_next_q[4*sub+:4] <= 4'(StepWordsMax))
+    else $error("substream %0d: second step holds more than %0d words", sub, StepWordsMax);
+  end
+
   // REQUEST ENGINE
   final_step_has_words_a :
   assert property (@(posedge clk) disable iff (!checking) step_fire && step_final |-> hold_valid_q)
