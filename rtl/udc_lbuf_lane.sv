@@ -15,7 +15,7 @@ module udc_lbuf_lane
     input  logic        [ WordCountW-1:0]                group_words,
     input  logic                                         group_line_first,
     input  logic                                         group_first_line,
-    input  logic        [AboveWindow-1:0][WindowPix-1:0] window_pick_q1,
+    input  logic        [AboveWindow-1:0][WindowPix-1:0] window_pick_d2,
     input  logic        [QueueCountW-1:0]                group_pop_q1,
     output udc_sample_t [AboveWindow-1:0]                window,
     input  logic                                         wr_valid,
@@ -69,7 +69,7 @@ module udc_lbuf_lane
     for (int o = 0; o < AboveWindow; o++) begin
       window_d2[o] = '0;
       for (int p = 0; p < WindowPix; p++) begin
-        window_d2[o] = window_d2[o] | (window_src_d2[p] & {SampleW{window_pick_q1[o][p]}});
+        window_d2[o] = window_d2[o] | (window_src_d2[p] & {SampleW{window_pick_d2[o][p]}});
       end
     end
   end
@@ -199,11 +199,24 @@ module udc_lbuf_lane
   always_ff @(posedge clk) begin
     if (wr_valid && write_done_d) begin
       wb_data_q <= merged_d;
-      wb_word_q <= write_word_d;
-      wb_line_q <= writer_line_d;
     end else if (spill_go_d) begin
       wb_data_q <= assembly_q;
-      wb_word_q <= wb_word_q + WordAddrW'(1);
+    end
+  end
+
+  // The word and line steer the RAM address and the reader's forward compare, so they are
+  // reset although wb_valid_q masks them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_word_q <= '0;
+      wb_line_q <= '0;
+    end else if ((wr_valid && write_done_d) || spill_go_d) begin
+      if (wr_valid && write_done_d) begin
+        wb_word_q <= write_word_d;
+        wb_line_q <= writer_line_d;
+      end else begin
+        wb_word_q <= wb_word_q + WordAddrW'(1);
+      end
     end
   end
 

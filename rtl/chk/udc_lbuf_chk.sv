@@ -1,17 +1,27 @@
 // Bound checker of udc_lbuf: window timing and the components a group writes.
 module udc_lbuf_chk
   import udc_pkg::*;
-(
-    input logic                        clk,
-    input logic                        rst_n,
-    input udc_cfg_sets_t               cfg_sets,
-    input logic                        ife_lbuf_group_valid,
-    input logic                        lbuf_pred_above_valid,
-    input logic                        pred_lbuf_wr_valid,
+#(
+    localparam int unsigned PositionSets = 2,
+    localparam int unsigned WindowPix = 12,
+    localparam int unsigned QueueCountW = 3
+) (
+    input logic                                                             clk,
+    input logic                                                             rst_n,
+    input udc_cfg_sets_t                                                    cfg_sets,
+    input logic                                                             ife_lbuf_group_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input udc_gtag_t                   pred_lbuf_wr_tag,
+    input udc_gtag_t                                                        ife_lbuf_group_tag,
     // verilator lint_on UNUSEDSIGNAL
-    input logic          [NumComp-1:0] pred_lbuf_wr_comp
+    input logic                                                             window_valid_q1,
+    input logic          [PositionSets-1:0][AboveWindow-1:0][WindowPix-1:0] window_pick_d2,
+    input logic          [PositionSets-1:0][QueueCountW-1:0]                group_pop_q1,
+    input logic                                                             lbuf_pred_above_valid,
+    input logic                                                             pred_lbuf_wr_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input udc_gtag_t                                                        pred_lbuf_wr_tag,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic          [     NumComp-1:0]                                 pred_lbuf_wr_comp
 );
 
   // RESET SEEN
@@ -50,6 +60,71 @@ module udc_lbuf_chk
           (pred_lbuf_wr_tag.group[0] || pred_lbuf_wr_tag.line_last);
     end
   end
+
+  // WINDOW PICK
+  // The pick and pop are recomputed here from the clamped window positions and the set in
+  // cfg_sets, which the line store itself reads only through its set registers.
+  localparam int unsigned WordPix = 4;
+
+  logic     [PositionSets-1:0][AboveWindow-1:0][WindowPix-1:0] ref_pick_d;
+  logic     [PositionSets-1:0][AboveWindow-1:0][WindowPix-1:0] ref_pick_q1;
+  logic     [PositionSets-1:0][QueueCountW-1:0]                ref_pop_d;
+  logic     [PositionSets-1:0][QueueCountW-1:0]                ref_pop_q1;
+  // verilator lint_off UNUSEDSIGNAL
+  udc_cfg_t                                                    group_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign group_cfg = cfg_sets[ife_lbuf_group_tag.set_id];
+
+  always_comb begin
+    for (int set = 0; set < PositionSets; set++) begin
+      logic subsampled;
+      int   width;
+      int   pos;
+      int   low;
+      int   line_last;
+      int   first_line;
+      subsampled = (set != 0) && (group_cfg.chroma != Chroma444);
+      width = subsampled ? int'(group_cfg.slice_width) >> 1 : int'(group_cfg.slice_width);
+      pos = subsampled ? (int'(ife_lbuf_group_tag.group) >> 1) * 3 :
+          int'(ife_lbuf_group_tag.group) * 3;
+      low = (pos < 2) ? 0 : (pos - 2) >> 2;
+      line_last = subsampled ? int'(width - pos <= 3) : int'(ife_lbuf_group_tag.line_last);
+      first_line = int'(ife_lbuf_group_tag.first_line || (subsampled &&
+          (group_cfg.chroma == Chroma420) && (ife_lbuf_group_tag.line == LineW'(1))));
+      for (int o = 0; o < AboveWindow; o++) begin
+        int at;
+        at = pos + o - 2;
+        if (at < 0) at = 0;
+        if (at > width - 1) at = width - 1;
+        ref_pick_d[set][o] = WindowPix'(1) << (((at >> 2) - low) * WordPix + (at & 3));
+      end
+      if (first_line != 0) begin
+        ref_pop_d[set] = '0;
+      end else if (line_last != 0) begin
+        ref_pop_d[set] = QueueCountW'(((width + 3) >> 2) - low);
+      end else begin
+        ref_pop_d[set] = QueueCountW'(((pos + 1) >> 2) - low);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ife_lbuf_group_valid) begin
+      ref_pick_q1 <= ref_pick_d;
+      ref_pop_q1  <= ref_pop_d;
+    end
+  end
+
+  window_pick_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    window_valid_q1 |-> window_pick_d2 == ref_pick_q1)
+  else $error("line-above window positions differ from the clamped window");
+
+  window_pop_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    window_valid_q1 |-> group_pop_q1 == ref_pop_q1)
+  else $error("line-above queue pop differs from the words the line still needs");
 
   // WINDOW TIMING
   window_latency_a :

@@ -21,7 +21,7 @@ module udc_lbuf_lane_chk
     input logic                                  spill_q1,
     input logic                                  spill_q2,
     input logic                                  window_valid_q1,
-    input logic [AboveWindow-1:0][WindowPix-1:0] window_pick_q1,
+    input logic [AboveWindow-1:0][WindowPix-1:0] window_pick_d2,
     input logic [QueueCountW-1:0]                queue_count_q,
     input logic [QueueCountW-1:0]                queue_pop,
     input logic                                  queue_push,
@@ -82,8 +82,8 @@ module udc_lbuf_lane_chk
 
   window_words_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-    window_valid_q1 && !first_line_q1 |-> window_pick_q1[AboveWindow-1] != '0 &&
-    (window_pick_q1[AboveWindow-1] >> (int'(queue_count_q) * WordPix)) == '0)
+    window_valid_q1 && !first_line_q1 |-> window_pick_d2[AboveWindow-1] != '0 &&
+    (window_pick_d2[AboveWindow-1] >> (int'(queue_count_q) * WordPix)) == '0)
   else $error("line-above word not yet fetched when the window is formed");
 
   // READER

@@ -51,6 +51,7 @@ module udc_loop_tb
       .clk                  (clk),
       .rst_n                (rst_n),
       .cfg_sets             (cfg_sets),
+      .cfg_sets_load        (cfg_sets_load),
       .ife_lbuf_group_valid (ife_core_group_valid),
       .ife_lbuf_group_tag   (ife_core_group.tag),
       .lbuf_pred_above_valid(lbuf_pred_above_valid),
