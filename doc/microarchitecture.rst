@@ -139,6 +139,24 @@ When a chroma line is ``12n + 6`` samples long, its last unit spills two
 samples into a word of their own, which is written two cycles after the word
 before it, so no two write-backs fall in consecutive cycles.
 
+The line store keeps its own copy of the slice width, chroma format and group
+count of each set, loaded on ``cfg_sets_load``, and derives the lane geometry
+in the cycle after: samples and words in a line, the index of the last unit
+and the samples in it. The group and write-back logic reads these registers
+and never ``cfg_sets``.
+
+Each window is placed from the unit index alone. It starts two positions
+before the unit, and units advance three positions over words of four, so the
+slot of the window start in the lowest queue word repeats every four units.
+Only the first unit of a line clamps at the start, and only the last unit, or
+the unit before it when the last unit has a single sample, clamps at the end.
+In the group's cycle the line store registers a short pick code for luma and
+for chroma (first unit, unit modulo four, clamp, last position) with the
+number of words the queue drops. The seven one-hot selects are decoded from
+the code in the next cycle, in front of the window select. The group tag
+passes a compare with the last units and a few gates before these flops, and
+the window still leaves ``LbufLatency`` cycles after the group.
+
 Predictor and rate controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -56,7 +56,7 @@ module udc_lbuf
     lane_set_t [PositionSets-1:0] place;
   } set_geometry_t;
 
-  // A subsampled line of W / 2 samples has ceil(G / 2) unit_count.
+  // A subsampled line of W / 2 samples has ceil(G / 2) units.
   function automatic set_geometry_t derive(input set_copy_t copy);
     set_geometry_t geometry;
     geometry.subsampled = copy.chroma != Chroma444;
@@ -162,9 +162,9 @@ module udc_lbuf
   // WINDOW PICK
   // The window starts WindowBack positions before its unit. Units advance three positions
   // over words of four, so the start's slot in the lowest queue word repeats every four
-  // unit_count, and only the line's first and last unit_count clamp. The pick is kept as this short
-  // code and decoded in the next cycle, so the group tag meets only a compare before its
-  // first flop.
+  // units, and only the first and last units of a line clamp. The pick is registered as this
+  // code and decoded in the cycle that selects the window, which keeps the logic between the
+  // group tag and its first flop short.
   typedef struct packed {
     logic             first;  // unit 0, positions before the line clamp to it
     logic [1:0]       phase;  // unit modulo four
@@ -236,6 +236,8 @@ module udc_lbuf
   for (genvar set = 0; set < PositionSets; set++) begin : gen_position
     logic                         subsampled;
     logic       [     GroupW-1:0] unit;
+    logic       [            1:0] set_last;
+    logic       [            1:0] set_penult;
     logic                         last;
     logic                         penult;
     pick_code_t                   pick_code;
@@ -249,17 +251,30 @@ module udc_lbuf
         group_line_first[set] = (unit == '0);
         group_first_line[set] = ife_lbuf_group_tag.first_line ||
             (group_geometry.chroma420 && (ife_lbuf_group_tag.line == LineW'(1)));
-        last = (unit == group_geometry.place[set].last_unit);
       end else begin
         group_line_first[set] = ife_lbuf_group_tag.line_first;
         group_first_line[set] = ife_lbuf_group_tag.first_line;
-        last = ife_lbuf_group_tag.line_last;
       end
     end
 
-    // The unit before the last clamps its last position when the last unit has one sample.
-    assign penult = group_geometry.place[set].narrow_tail &&
-        (unit == group_geometry.place[set].penult_unit);
+    // Both sets are compared and the group's set is selected after, to keep the set index
+    // off the compares. The unit before the last clamps its last position when the last
+    // unit has one sample.
+    always_comb begin
+      for (int s = 0; s < 2; s++) begin
+        logic              set_subsampled;
+        logic [GroupW-1:0] set_unit;
+        set_subsampled = (set != 0) && set_geometry_q[s].subsampled;
+        set_unit = set_subsampled ? (ife_lbuf_group_tag.group >> 1) : ife_lbuf_group_tag.group;
+        set_last[s] = set_subsampled ? (set_unit == set_geometry_q[s].place[set].last_unit) :
+            ife_lbuf_group_tag.line_last;
+        set_penult[s] = set_geometry_q[s].place[set].narrow_tail &&
+            (set_unit == set_geometry_q[s].place[set].penult_unit);
+      end
+    end
+
+    assign last   = set_last[ife_lbuf_group_tag.set_id];
+    assign penult = set_penult[ife_lbuf_group_tag.set_id];
 
     always_comb begin
       pick_code.first = group_line_first[set];
