@@ -43,10 +43,10 @@ every group, so a unit always reads ``cfg_sets[tag.set_id]`` for the group in
 hand. ``udc_cfg`` writes a set only while it is free, so a set never changes
 under a frame.
 
-A set is quasi-static. The history, the rate controller, the multiplexer, the
-rate buffer and the packetizer register what they derive from a set, one copy
-per set, instead of decoding ``cfg_sets`` in their datapath. The predictor's
-front end does this for its flatness thresholds only. The line store, block
+A set is quasi-static. The line store, the history, the rate controller, the
+multiplexer, the rate buffer and the packetizer register what they derive from
+a set, one copy per set, instead of decoding ``cfg_sets`` in their datapath.
+The predictor's front end does this for its flatness thresholds only. Block
 prediction, the entropy coder, the rest of the predictor's front end and the
 input front end read the set of the group or frame in hand from ``cfg_sets``
 directly. A slice core reads a new set no earlier than 4 cycles after it shows

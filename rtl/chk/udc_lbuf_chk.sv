@@ -1,4 +1,4 @@
-// Bound checker of udc_lbuf: window timing and the components a group writes.
+// Bound checker of udc_lbuf: window pick and timing, and the components a group writes.
 module udc_lbuf_chk
   import udc_pkg::*;
 #(
