@@ -120,7 +120,9 @@ Line store
 ``udc_lbuf`` sees the group stream. ``LbufLatency`` (2) cycles after each group
 it presents ``lbuf_pred_above``, the seven reconstructed pixels of the line
 above at positions ``i - 2`` to ``i + 4`` clamped to the line, with
-``lbuf_pred_above_valid``. On a first line the window is don't-care. pred writes
+``lbuf_pred_above_valid``. On a first line the window is don't-care, and on the
+first groups after reset it is taken from queue words that were never written,
+which are unknown in a simulation started from X. pred writes
 back every group's reconstruction with ``pred_lbuf_wr_valid``,
 ``pred_lbuf_wr_tag`` and ``pred_lbuf_wr_pix``, no earlier than the loop exit and
 no later than ``L - 8`` cycles after the group was issued. Real pixels only are
