@@ -43,10 +43,10 @@ every group, so a unit always reads ``cfg_sets[tag.set_id]`` for the group in
 hand. ``udc_cfg`` writes a set only while it is free, so a set never changes
 under a frame.
 
-A set is quasi-static. The history, the rate controller, the multiplexer, the
-rate buffer and the packetizer register what they derive from a set, one copy
-per set, instead of decoding ``cfg_sets`` in their datapath. The predictor's
-front end does this for its flatness thresholds only. The line store, block
+A set is quasi-static. The line store, the history, the rate controller, the
+multiplexer, the rate buffer and the packetizer register what they derive from
+a set, one copy per set, instead of decoding ``cfg_sets`` in their datapath.
+The predictor's front end does this for its flatness thresholds only. Block
 prediction, the entropy coder, the rest of the predictor's front end and the
 input front end read the set of the group or frame in hand from ``cfg_sets``
 directly. A slice core reads a new set no earlier than 4 cycles after it shows
@@ -120,7 +120,9 @@ Line store
 ``udc_lbuf`` sees the group stream. ``LbufLatency`` (2) cycles after each group
 it presents ``lbuf_pred_above``, the seven reconstructed pixels of the line
 above at positions ``i - 2`` to ``i + 4`` clamped to the line, with
-``lbuf_pred_above_valid``. On a first line the window is don't-care. pred writes
+``lbuf_pred_above_valid``. On a first line the window is don't-care, and on the
+first groups after reset it is taken from queue words that were never written,
+which are unknown in a simulation started from X. pred writes
 back every group's reconstruction with ``pred_lbuf_wr_valid``,
 ``pred_lbuf_wr_tag`` and ``pred_lbuf_wr_pix``, no earlier than the loop exit and
 no later than ``L - 8`` cycles after the group was issued. Real pixels only are
@@ -138,6 +140,24 @@ which keeps short lines within the write-back deadline.
 When a chroma line is ``12n + 6`` samples long, its last unit spills two
 samples into a word of their own, which is written two cycles after the word
 before it, so no two write-backs fall in consecutive cycles.
+
+The line store keeps its own copy of the slice width, chroma format and group
+count of each set, loaded on ``cfg_sets_load``, and derives the lane geometry
+in the cycle after: samples and words in a line, the index of the last unit
+and the samples in it. The group and write-back logic reads these registers
+and never ``cfg_sets``.
+
+Each window is placed from the unit index alone. It starts two positions
+before the unit, and units advance three positions over words of four, so the
+slot of the window start in the lowest queue word repeats every four units.
+Only the first unit of a line clamps at the start, and only the last unit, or
+the unit before it when the last unit has a single sample, clamps at the end.
+In the group's cycle the line store registers a short pick code for luma and
+for chroma (first unit, unit modulo four, clamp, last position) with the
+number of words the queue drops. The seven one-hot selects are decoded from
+the code in the next cycle, in front of the window select. The group tag
+passes a compare with the last units and a few gates before these flops, and
+the window still leaves ``LbufLatency`` cycles after the group.
 
 Predictor and rate controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
