@@ -67,6 +67,9 @@ package udc_pkg;
   localparam int unsigned HeaderBytes = 64;
   localparam int unsigned OutBytes = 8;
   localparam int unsigned OutDataW = 8 * OutBytes;
+  localparam int unsigned OfferBytes = 2 * OutBytes;  // column bytes offered to the packetizer
+  localparam int unsigned OfferW = 8 * OfferBytes;
+  localparam int unsigned OfferCountW = $clog2(OfferBytes + OutBytes + 1);
 
   // RATE CONTROL AND SCHEDULE
   localparam int unsigned RateQW = 6;  // up to 37
