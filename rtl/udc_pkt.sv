@@ -2,25 +2,25 @@
 module udc_pkt
   import udc_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  udc_cfg_sets_t                              cfg_sets,
-    input  logic                                       cfg_pkt_frame_valid,
-    input  logic                                       cfg_pkt_frame_set,
-    output logic                                       pkt_cfg_frame_done,
-    output logic                                       pkt_cfg_frame_set,
-    input  logic          [NumCores-1:0][OutDataW-1:0] rbuf_pkt_data,
-    input  logic          [NumCores-1:0][         3:0] rbuf_pkt_count,
-    output logic          [NumCores-1:0][         3:0] pkt_rbuf_take,
-    output logic                                       m_axis_tvalid,
-    input  logic                                       m_axis_tready,
-    output logic          [OutDataW-1:0]               m_axis_tdata,
-    output logic          [OutBytes-1:0]               m_axis_tkeep,
-    output logic                                       m_axis_tlast,
-    output logic                                       m_axis_tuser,
-    output logic                                       pkt_stat_frame_done,
-    output logic                                       pkt_stat_frame_set,
-    output logic          [        31:0]               pkt_stat_frame_bytes
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  udc_cfg_sets_t                                 cfg_sets,
+    input  logic                                          cfg_pkt_frame_valid,
+    input  logic                                          cfg_pkt_frame_set,
+    output logic                                          pkt_cfg_frame_done,
+    output logic                                          pkt_cfg_frame_set,
+    input  logic          [NumCores-1:0][     OfferW-1:0] rbuf_pkt_data,
+    input  logic          [NumCores-1:0][OfferCountW-1:0] rbuf_pkt_count,
+    output logic          [NumCores-1:0][            3:0] pkt_rbuf_take,
+    output logic                                          m_axis_tvalid,
+    input  logic                                          m_axis_tready,
+    output logic          [OutDataW-1:0]                  m_axis_tdata,
+    output logic          [OutBytes-1:0]                  m_axis_tkeep,
+    output logic                                          m_axis_tlast,
+    output logic                                          m_axis_tuser,
+    output logic                                          pkt_stat_frame_done,
+    output logic                                          pkt_stat_frame_set,
+    output logic          [        31:0]                  pkt_stat_frame_bytes
 );
 
   // CONSTANTS
@@ -304,6 +304,14 @@ module udc_pkt
   assign last_col = ColW'(frame_cols - 3'd1);
   assign next_col = col_q + ColW'(1);
 
+  // COLUMN VIEWS
+  logic [NumCores-1:0][            3:0] take_d;
+  logic [NumCores-1:0][            3:0] take_q;
+  logic [NumCores-1:0][            3:0] take_prev_q;
+  logic [NumCores-1:0][OfferCountW-1:0] count_q;  // offer count as it arrives
+  logic [NumCores-1:0][OfferCountW-1:0] view;  // count less the takes it lacks
+  logic [NumCores-1:0][   OutDataW-1:0] offer_word;  // offered bytes past the last take
+
   // BEAT FORMING
   // A beat holds the rest of the chunk in turn, up to 8 bytes, and fills up
   // from the next column's chunk unless the packet ends within it.
@@ -311,8 +319,8 @@ module udc_pkt
   assign spans = chunk_ends && !col_last_q;
   assign lo_bytes = chunk_ends ? ByteCountW'(chunk_left_q) : ByteCountW'(OutBytes);
   assign hi_bytes = spans ? ByteCountW'(OutBytes) - lo_bytes : '0;
-  assign lo_ready = rbuf_pkt_count[col_q] >= lo_bytes;
-  assign hi_ready = rbuf_pkt_count[next_col] >= hi_bytes;
+  assign lo_ready = view[col_q] >= OfferCountW'(lo_bytes);
+  assign hi_ready = view[next_col] >= OfferCountW'(hi_bytes);
 
   assign header_fire = (phase_q == PhaseHeader) && credit_ok;
   assign header_end = header_fire && (header_beat_q == HeaderBeatW'(HeaderBeats - 1));
@@ -323,14 +331,43 @@ module udc_pkt
 
   always_comb begin
     for (int unsigned col = 0; col < NumCores; col++) begin
-      pkt_rbuf_take[col] = '0;
+      take_d[col] = '0;
       if (line_fire && (col_q == ColW'(col))) begin
-        pkt_rbuf_take[col] = lo_bytes;
+        take_d[col] = 4'(lo_bytes);
       end else if (line_fire && spans && (next_col == ColW'(col))) begin
-        pkt_rbuf_take[col] = hi_bytes;
+        take_d[col] = 4'(hi_bytes);
       end
     end
   end
+
+  // TAKES IN FLIGHT
+  // The take leaves from a flop and the count is registered as it arrives,
+  // so a count seen here lacks the takes of the last two cycles, and the
+  // offered bytes lack the take of the last cycle. Both are subtracted here.
+  for (genvar col = 0; col < NumCores; col++) begin : gen_take
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        take_q[col]      <= '0;
+        take_prev_q[col] <= '0;
+      end else if ((take_d[col] != '0) || (take_q[col] != '0) || (take_prev_q[col] != '0)) begin
+        take_q[col]      <= take_d[col];
+        take_prev_q[col] <= take_q[col];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[col] <= '0;
+      end else if (count_q[col] != rbuf_pkt_count[col]) begin
+        count_q[col] <= rbuf_pkt_count[col];
+      end
+    end
+
+    assign view[col] = count_q[col] - OfferCountW'(take_q[col]) - OfferCountW'(take_prev_q[col]);
+    assign offer_word[col] = OutDataW'(rbuf_pkt_data[col] >> {take_q[col], 3'b000});
+  end
+
+  assign pkt_rbuf_take = take_q;
 
   // PHASE
   always_comb begin
@@ -433,8 +470,8 @@ module udc_pkt
   assign beat_count = (header_fire || spans) ? ByteCountW'(OutBytes) : lo_bytes;
 
   always_comb begin
-    lanes_d.lo_word    = header_fire ? header_words[header_beat_q] : rbuf_pkt_data[col_q];
-    lanes_d.hi_word    = rbuf_pkt_data[next_col];
+    lanes_d.lo_word    = header_fire ? header_words[header_beat_q] : offer_word[col_q];
+    lanes_d.hi_word    = offer_word[next_col];
     lanes_d.hi_shift   = LaneW'(lo_count);
     lanes_d.lo_keep    = byte_mask(lo_count);
     lanes_d.keep       = byte_mask(beat_count);

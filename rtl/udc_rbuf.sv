@@ -2,33 +2,32 @@
 module udc_rbuf
   import udc_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  udc_cfg_sets_t                              cfg_sets,
-    input  logic          [         1:0]               cfg_sets_load,
-    input  logic          [         2:0]               smux_rbuf_count,
-    input  logic          [         3:0][MuxWordW-1:0] smux_rbuf_words,
-    input  logic                                       smux_rbuf_slice_last,
-    input  logic                                       pred_rbuf_slot_valid,
-    input  udc_gtag_t                                  pred_rbuf_slot_tag,
-    output logic          [OutDataW-1:0]               rbuf_pkt_data,
-    output logic          [         3:0]               rbuf_pkt_count,
-    input  logic          [         3:0]               pkt_rbuf_take,
-    output logic                                       rbuf_ife_stop,
-    output logic                                       rbuf_stat_underflow
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  udc_cfg_sets_t                                 cfg_sets,
+    input  logic          [            1:0]               cfg_sets_load,
+    input  logic          [            2:0]               smux_rbuf_count,
+    input  logic          [            3:0][MuxWordW-1:0] smux_rbuf_words,
+    input  logic                                          smux_rbuf_slice_last,
+    input  logic                                          pred_rbuf_slot_valid,
+    input  udc_gtag_t                                     pred_rbuf_slot_tag,
+    output logic          [     OfferW-1:0]               rbuf_pkt_data,
+    output logic          [OfferCountW-1:0]               rbuf_pkt_count,
+    input  logic          [            3:0]               pkt_rbuf_take,
+    output logic                                          rbuf_ife_stop,
+    output logic                                          rbuf_stat_underflow
 );
 
   localparam int RecDepth = 32;  // slices from first slot until drained
   localparam int RecPtrW = $clog2(RecDepth) + 1;
   localparam int RecStopMargin = 2;  // slices that can still start after a stop
-  localparam int WindowBytes = 40;  // a whole number of rows
+  localparam int WindowBytes = 64;  // a whole number of rows
   localparam int WindowCountW = $clog2(WindowBytes + 1);
   localparam int BytePtrW = $clog2(RbufBits / 8) + 1;
   localparam int FillW = SliceBitsW - 3;
   localparam int DueW = SliceBitsW;  // due bytes not yet taken
-  localparam int TakeW = 4;
-  localparam int TakeValues = 1 << TakeW;
-  localparam int BeatW = $clog2(OutBytes);
+  localparam int TakeSteps = OutBytes + 1;
+  localparam int OfferCap = OfferBytes + OutBytes;
   localparam int PendW = SliceBitsW + 1;  // stream bytes written and not yet due, signed
   localparam int SpaceW = SliceBitsW + 4;  // signed bit balance of the stop rule
   localparam int BeatBits = 8 * OutBytes;
@@ -68,6 +67,7 @@ module udc_rbuf
 
   // STORAGE
   logic [WindowCountW-1:0] window_count;
+  logic [WindowCountW-1:0] window_base;
   logic [       FillW-1:0] write_rest;
   logic [    BytePtrW-1:0] stored_bytes;
 
@@ -88,6 +88,7 @@ module udc_rbuf
       .pkt_rbuf_take       (pkt_rbuf_take),
       .rbuf_pkt_data       (rbuf_pkt_data),
       .window_count        (window_count),
+      .window_base         (window_base),
       .write_rest          (write_rest),
       .stored_bytes        (stored_bytes)
   );
@@ -95,17 +96,14 @@ module udc_rbuf
   // DUE BYTES
   // due_avail counts bytes that are due and not yet taken; pending counts
   // stream bytes that are written and not yet due, fill included.
-  logic        [      DueW-1:0] due_avail_q;
-  logic signed [     PendW-1:0] pending_q;
-  logic signed [     PendW-1:0] pending_base;
-  logic signed [     PendW-1:0] pending_next;
-  logic                         count_en;
-  logic        [      DueW-1:0] due_base;
-  logic        [       TakeW:0] due_low;  // low bits less the take, borrow on top
-  logic                         due_borrow;
-  logic        [DueW-TakeW-1:0] due_high;
-  logic        [DueW-TakeW-1:0] due_high_less;
-  logic        [      DueW-1:0] due_avail_next;
+  logic        [     DueW-1:0] due_avail_q;
+  logic signed [    PendW-1:0] pending_q;
+  logic signed [    PendW-1:0] pending_base;
+  logic signed [    PendW-1:0] pending_next;
+  logic                        count_en;
+  logic        [     DueW-1:0] due_base;
+  logic        [TakeSteps-1:0] take_hot;
+  logic        [     DueW-1:0] due_avail_next;
 
   // A slice's last write brings its words and its fill, which together make
   // up the rest of the slice, so the count adds nothing then. The flag comes
@@ -114,30 +112,17 @@ module udc_rbuf
   assign pending_next = smux_rbuf_slice_last ? pending_base + PendW'(write_rest) :
       pending_base + PendW'({smux_rbuf_count, 1'b0});
   assign count_en = (due_inc != '0) || (pkt_rbuf_take != '0) || (smux_rbuf_count != '0);
-
-  // The take arrives late in the cycle, so the low bits are formed less
-  // every take value and the take selects one. Their borrow picks the upper
-  // bits of the sum or of a second sum less 16, which has its own adder and
-  // is picked with gates. A decrement of the upper bits behind a mux was
-  // mapped as a ripple that starts at the borrow.
   assign due_base = due_avail_q + DueW'(due_inc);
-  assign due_high = due_base[DueW-1:TakeW];
-  assign due_high_less =
-      (DueW - TakeW)'((due_avail_q + (DueW'(due_inc) - DueW'(TakeValues))) >> TakeW);
 
-  logic [TakeValues-1:0][TakeW:0] due_low_step;
-
+  // The take comes from a packetizer flop elsewhere on the chip, so the
+  // counts are formed for every take value and the take only selects one.
   always_comb begin
-    for (int take = 0; take < TakeValues; take++) begin
-      due_low_step[take] = {1'b0, due_base[TakeW-1:0]} - (TakeW + 1)'(take);
+    due_avail_next = '0;
+    for (int step = 0; step < TakeSteps; step++) begin
+      take_hot[step] = pkt_rbuf_take == 4'(step);
+      due_avail_next = due_avail_next | ((due_base - DueW'(step)) & {DueW{take_hot[step]}});
     end
   end
-
-  assign due_low = due_low_step[pkt_rbuf_take];
-  assign due_borrow = due_low[TakeW];
-  assign due_avail_next[TakeW-1:0] = due_low[TakeW-1:0];
-  assign due_avail_next[DueW-1:TakeW] = (due_high & {(DueW - TakeW){!due_borrow}}) |
-      (due_high_less & {(DueW - TakeW){due_borrow}});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,26 +135,41 @@ module udc_rbuf
   end
 
   // OFFER COUNT
-  // The offer is the least of the due bytes, the window bytes and a beat.
-  // Under a beat only the low bits need comparing, so the wide compare of the
-  // due count with the window count is left out.
-  logic due_short;
-  logic window_short;
-  logic due_below;
+  // The offer is the least of the due bytes, the window bytes and OfferCap,
+  // taken from their next values so that the register shows the counts of
+  // its own cycle. OfferCap covers a beat beyond the two takes that the
+  // packetizer has made and the count has not yet seen.
+  logic [WindowCountW-1:0]                  offer_base;
+  logic [   TakeSteps-1:0][OfferCountW-1:0] offer_step;
+  logic [ OfferCountW-1:0]                  offer_next;
+  logic [ OfferCountW-1:0]                  offer_count_q;
+  logic                                     offer_en;
 
-  assign due_short = due_avail_q < DueW'(OutBytes);
-  assign window_short = window_count < WindowCountW'(OutBytes);
-  assign due_below = due_avail_q[BeatW-1:0] < window_count[BeatW-1:0];
+  assign offer_base = (due_base < DueW'(window_base)) ? WindowCountW'(due_base) : window_base;
 
   always_comb begin
-    if (due_short && (!window_short || due_below)) begin
-      rbuf_pkt_count = 4'(due_avail_q);
-    end else if (window_short) begin
-      rbuf_pkt_count = 4'(window_count);
-    end else begin
-      rbuf_pkt_count = 4'(OutBytes);
+    offer_next = '0;
+    for (int step = 0; step < TakeSteps; step++) begin
+      logic [WindowCountW-1:0] left;
+
+      left = offer_base - WindowCountW'(step);
+      offer_step[step] = (left > WindowCountW'(OfferCap)) ? OfferCountW'(OfferCap) :
+          OfferCountW'(left);
+      offer_next = offer_next | (offer_step[step] & {OfferCountW{take_hot[step]}});
     end
   end
+
+  assign offer_en = count_en || (window_base != window_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_count_q <= '0;
+    end else if (offer_en) begin
+      offer_count_q <= offer_next;
+    end
+  end
+
+  assign rbuf_pkt_count = offer_count_q;
 
   // PHYSICAL SPACE
   // Every bit the groups in flight can still write lies within V + X of the

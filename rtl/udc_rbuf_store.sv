@@ -3,7 +3,7 @@ module udc_rbuf_store
   import udc_pkg::*;
 #(
     parameter  int RecDepth     = 32,
-    parameter  int WindowBytes  = 40,
+    parameter  int WindowBytes  = 64,
     localparam int RecPtrW      = $clog2(RecDepth) + 1,
     localparam int WindowCountW = $clog2(WindowBytes + 1),
     localparam int BytePtrW     = $clog2(RbufBits / 8) + 1,
@@ -20,8 +20,9 @@ module udc_rbuf_store
     output logic [     RecPtrW-1:0]               rec_write,
     output logic [     RecPtrW-1:0]               rec_fetch,
     input  logic [             3:0]               pkt_rbuf_take,
-    output logic [    OutDataW-1:0]               rbuf_pkt_data,
+    output logic [      OfferW-1:0]               rbuf_pkt_data,
     output logic [WindowCountW-1:0]               window_count,
+    output logic [WindowCountW-1:0]               window_base,
     output logic [       FillW-1:0]               write_rest,
     output logic [    BytePtrW-1:0]               stored_bytes
 );
@@ -501,23 +502,24 @@ module udc_rbuf_store
 
   // BYTE WINDOW
   // A ring of whole rows: fetched bytes are rotated to their lanes and written
-  // in place, and the offer is read from the two rows under the read pointer.
-  // Bytes past the count hold stale data, which the packetizer masks. A
-  // pointer is a row and a lane, so it wraps at the ring size.
+  // in place, and no byte moves once it is written. Bytes past the count hold
+  // stale data, which the packetizer masks. A pointer is a row and a lane, so
+  // it wraps at the ring size.
   localparam int WindowRows = WindowBytes / RowBytes;
   localparam int WindowRowW = $clog2(WindowRows);
   localparam int WindowPtrW = WindowRowW + ByteW;
+  localparam int ReachBytes = OfferBytes + OutBytes;  // the offer start moves by up to a beat
+  localparam int ReachRows = ReachBytes / RowBytes + 1;
+  localparam int TakeSteps = OutBytes + 1;
 
   logic [  WindowRows-1:0][RowBytes-1:0][7:0] window_q;
+  logic [  WindowRows-1:0][RowBytes-1:0][7:0] window_d;
   logic [  WindowPtrW-1:0]                    read_ptr_q;
   logic [  WindowPtrW-1:0]                    write_ptr_q;
   logic [WindowCountW-1:0]                    window_count_q;
   logic [    RowBytes-1:0][         7:0]      append_vec;
   logic [  WindowRows-1:0][RowBytes-1:0]      append_en;
-  logic [  WindowRowW-1:0]                    read_row;
-  logic [  WindowRowW-1:0]                    read_row_next;
-  logic [   PairBytes-1:0][         7:0]      read_pair;
-  logic [    RowBytes-1:0][         7:0]      offer;
+  logic [   TakeSteps-1:0]                    take_hot;
   logic                                       count_en;
 
   function automatic logic [WindowPtrW-1:0] ring_add(input logic [WindowPtrW-1:0] pointer,
@@ -529,6 +531,25 @@ module udc_rbuf_store
     end
     return WindowPtrW'(sum);
   endfunction
+
+  function automatic logic [WindowRowW-1:0] row_add(input logic [WindowRowW-1:0] row,
+                                                    input logic [WindowRowW-1:0] rows);
+    logic [WindowRowW:0] sum;
+    sum = (WindowRowW + 1)'(row) + (WindowRowW + 1)'(rows);
+    if (sum >= (WindowRowW + 1)'(WindowRows)) begin
+      sum = sum - (WindowRowW + 1)'(WindowRows);
+    end
+    return WindowRowW'(sum);
+  endfunction
+
+  // The take comes straight from a packetizer flop in another part of the
+  // chip, so every value it picks is formed ahead of it and the take only
+  // selects one, as a one-hot AND-OR.
+  always_comb begin
+    for (int step = 0; step < TakeSteps; step++) begin
+      take_hot[step] = pkt_rbuf_take == 4'(step);
+    end
+  end
 
   // append
   always_comb begin
@@ -551,6 +572,7 @@ module udc_rbuf_store
               (WindowPtrW + 1)'(write_ptr_q);
         end
         append_en[row][lane] = f2_valid_q && (offset < (WindowPtrW + 1)'(f2_count_q));
+        window_d[row][lane]  = append_en[row][lane] ? append_vec[lane] : window_q[row][lane];
       end
     end
   end
@@ -559,9 +581,29 @@ module udc_rbuf_store
     for (genvar lane = 0; lane < RowBytes; lane++) begin : gen_window_byte
       always_ff @(posedge clk) begin
         if (append_en[row][lane]) begin
-          window_q[row][lane] <= append_vec[lane];
+          window_q[row][lane] <= window_d[row][lane];
         end
       end
+    end
+  end
+
+  // pointers and count
+  logic [   TakeSteps-1:0][  WindowPtrW-1:0] read_step;
+  logic [   TakeSteps-1:0][WindowCountW-1:0] count_step;
+  logic [  WindowPtrW-1:0]                   read_ptr_d;
+  logic [WindowCountW-1:0]                   count_d;
+  logic [WindowCountW-1:0]                   count_base;
+
+  assign count_base = window_count_q + (f2_valid_q ? WindowCountW'(f2_count_q) : '0);
+
+  always_comb begin
+    read_ptr_d = '0;
+    count_d    = '0;
+    for (int step = 0; step < TakeSteps; step++) begin
+      read_step[step]  = ring_add(read_ptr_q, SegW'(step));
+      count_step[step] = count_base - WindowCountW'(step);
+      read_ptr_d       = read_ptr_d | (read_step[step] & {WindowPtrW{take_hot[step]}});
+      count_d          = count_d | (count_step[step] & {WindowCountW{take_hot[step]}});
     end
   end
 
@@ -573,25 +615,58 @@ module udc_rbuf_store
       write_ptr_q    <= '0;
       window_count_q <= '0;
     end else if (count_en) begin
-      read_ptr_q <= ring_add(read_ptr_q, SegW'(pkt_rbuf_take));
-      write_ptr_q <= ring_add(write_ptr_q, f2_valid_q ? f2_count_q : '0);
-      window_count_q <= window_count_q - WindowCountW'(pkt_rbuf_take) +
-          (f2_valid_q ? WindowCountW'(f2_count_q) : '0);
+      read_ptr_q     <= read_ptr_d;
+      write_ptr_q    <= ring_add(write_ptr_q, f2_valid_q ? f2_count_q : '0);
+      window_count_q <= count_d;
     end
   end
 
-  // offer
-  assign read_row = read_ptr_q[WindowPtrW-1:ByteW];
-  assign read_row_next = (read_row == WindowRowW'(WindowRows - 1)) ? '0 : read_row + WindowRowW'(1);
-  assign read_pair = {window_q[read_row_next], window_q[read_row]};
+  // OFFER
+  // The offer register takes the bytes from the next read pointer out of the
+  // ring's next state, so it shows the bytes of this cycle's fetch and take
+  // one cycle later, as a read of the ring would.
+  localparam int ReachIndexW = $clog2(ReachRows * RowBytes);
+
+  logic [         ReachRows-1:0][  RowBytes-1:0][7:0] reach_rows;
+  logic [ReachRows*RowBytes-1:0][           7:0]      reach_bytes;
+  logic [        ReachBytes-1:0][           7:0]      reach;
+  logic [         TakeSteps-1:0][OfferBytes-1:0][7:0] offer_step;
+  logic [        OfferBytes-1:0][           7:0]      offer_d;
+  logic [        OfferBytes-1:0][           7:0]      offer_q;
+  logic                                               offer_en;
 
   always_comb begin
-    for (int lane = 0; lane < RowBytes; lane++) begin
-      offer[lane] = read_pair[PairW'(read_ptr_q[ByteW-1:0])+PairW'(lane)];
+    for (int row = 0; row < ReachRows; row++) begin
+      reach_rows[row] = window_d[row_add(read_ptr_q[WindowPtrW-1:ByteW], WindowRowW'(row))];
+    end
+    reach_bytes = reach_rows;
+    for (int index = 0; index < ReachBytes; index++) begin
+      reach[index] = reach_bytes[ReachIndexW'(index)+ReachIndexW'(read_ptr_q[ByteW-1:0])];
+    end
+  end
+
+  always_comb begin
+    offer_d = '0;
+    for (int step = 0; step < TakeSteps; step++) begin
+      for (int index = 0; index < OfferBytes; index++) begin
+        offer_step[step][index] = reach[step+index];
+      end
+      offer_d = offer_d | (offer_step[step] & {(8 * OfferBytes) {take_hot[step]}});
+    end
+  end
+
+  assign offer_en = count_en;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q <= '0;
+    end else if (offer_en) begin
+      offer_q <= offer_d;
     end
   end
 
   assign window_count  = window_count_q;
-  assign rbuf_pkt_data = offer;
+  assign window_base   = count_base;
+  assign rbuf_pkt_data = offer_q;
 
 endmodule

@@ -2,23 +2,23 @@
 module udc_slice_core
   import udc_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  udc_cfg_sets_t                cfg_sets,
-    input  logic          [         1:0] cfg_sets_load,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  udc_cfg_sets_t                   cfg_sets,
+    input  logic          [            1:0] cfg_sets_load,
     // group stream
-    input  logic                         ife_core_group_valid,
-    input  udc_sgroup_t                  ife_core_group,
-    output logic                         core_ife_stop,
+    input  logic                            ife_core_group_valid,
+    input  udc_sgroup_t                     ife_core_group,
+    output logic                            core_ife_stop,
     // column byte stream
-    output logic          [OutDataW-1:0] core_pkt_data,
-    output logic          [         3:0] core_pkt_count,
-    input  logic          [         3:0] pkt_core_take,
+    output logic          [     OfferW-1:0] core_pkt_data,
+    output logic          [OfferCountW-1:0] core_pkt_count,
+    input  logic          [            3:0] pkt_core_take,
     // status events
-    output logic                         core_stat_underflow,
-    output logic                         core_stat_overflow,
-    output logic                         core_stat_group_valid,
-    output udc_gstat_t                   core_stat_group
+    output logic                            core_stat_underflow,
+    output logic                            core_stat_overflow,
+    output logic                            core_stat_group_valid,
+    output udc_gstat_t                      core_stat_group
 );
 
   // LINE STORE AND PREDICTOR

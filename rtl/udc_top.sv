@@ -32,52 +32,52 @@ module udc_top
     output logic                irq
 );
 
-  logic                                       rst_sync_n;
-  logic                                       rst_ife_run;
+  logic                                          rst_sync_n;
+  logic                                          rst_ife_run;
 
   // CONFIGURATION
-  udc_cfg_sets_t                              cfg_sets;
-  logic          [         1:0]               cfg_sets_load;
-  logic                                       cfg_ife_start_ok;
-  logic                                       cfg_ife_start_drop;
-  logic                                       cfg_ife_set_id;
-  logic          [LatencyW-1:0]               cfg_ife_start_latency;
-  logic                                       ife_cfg_start;
-  logic                                       cfg_pkt_frame_valid;
-  logic                                       cfg_pkt_frame_set;
-  logic                                       pkt_cfg_frame_done;
-  logic                                       pkt_cfg_frame_set;
+  udc_cfg_sets_t                                 cfg_sets;
+  logic          [         1:0]                  cfg_sets_load;
+  logic                                          cfg_ife_start_ok;
+  logic                                          cfg_ife_start_drop;
+  logic                                          cfg_ife_set_id;
+  logic          [LatencyW-1:0]                  cfg_ife_start_latency;
+  logic                                          ife_cfg_start;
+  logic                                          cfg_pkt_frame_valid;
+  logic                                          cfg_pkt_frame_set;
+  logic                                          pkt_cfg_frame_done;
+  logic                                          pkt_cfg_frame_set;
 
   // STATUS
-  logic                                       cfg_stat_done;
-  logic                                       cfg_stat_error;
-  logic                                       cfg_stat_irq_enable_we;
-  logic          [         5:0]               cfg_stat_irq_enable_wdata;
-  logic                                       cfg_stat_irq_clear_we;
-  logic          [         5:0]               cfg_stat_irq_clear_mask;
-  logic          [         5:0]               stat_cfg_irq_status;
-  logic          [         5:0]               stat_cfg_irq_enable;
-  logic          [        31:0]               stat_cfg_frame_count;
-  logic          [        31:0]               stat_cfg_frame_bytes;
-  logic          [        31:0]               stat_cfg_frame_bits;
-  logic          [        31:0]               stat_cfg_frame_stuff;
-  logic          [   NumQp-1:0][        31:0] stat_cfg_qp_hist;
-  logic                                       ife_stat_framing;
-  logic                                       pkt_stat_frame_done;
-  logic                                       pkt_stat_frame_set;
-  logic          [        31:0]               pkt_stat_frame_bytes;
+  logic                                          cfg_stat_done;
+  logic                                          cfg_stat_error;
+  logic                                          cfg_stat_irq_enable_we;
+  logic          [         5:0]                  cfg_stat_irq_enable_wdata;
+  logic                                          cfg_stat_irq_clear_we;
+  logic          [         5:0]                  cfg_stat_irq_clear_mask;
+  logic          [         5:0]                  stat_cfg_irq_status;
+  logic          [         5:0]                  stat_cfg_irq_enable;
+  logic          [        31:0]                  stat_cfg_frame_count;
+  logic          [        31:0]                  stat_cfg_frame_bytes;
+  logic          [        31:0]                  stat_cfg_frame_bits;
+  logic          [        31:0]                  stat_cfg_frame_stuff;
+  logic          [   NumQp-1:0][           31:0] stat_cfg_qp_hist;
+  logic                                          ife_stat_framing;
+  logic                                          pkt_stat_frame_done;
+  logic                                          pkt_stat_frame_set;
+  logic          [        31:0]                  pkt_stat_frame_bytes;
 
   // CORES
-  logic          [NumCores-1:0]               ife_core_group_valid;
-  udc_sgroup_t   [NumCores-1:0]               ife_core_group;
-  logic          [NumCores-1:0]               core_ife_stop;
-  logic          [NumCores-1:0][OutDataW-1:0] core_pkt_data;
-  logic          [NumCores-1:0][         3:0] core_pkt_count;
-  logic          [NumCores-1:0][         3:0] pkt_core_take;
-  logic          [NumCores-1:0]               core_stat_underflow;
-  logic          [NumCores-1:0]               core_stat_overflow;
-  logic          [NumCores-1:0]               core_stat_group_valid;
-  udc_gstat_t    [NumCores-1:0]               core_stat_group;
+  logic          [NumCores-1:0]                  ife_core_group_valid;
+  udc_sgroup_t   [NumCores-1:0]                  ife_core_group;
+  logic          [NumCores-1:0]                  core_ife_stop;
+  logic          [NumCores-1:0][     OfferW-1:0] core_pkt_data;
+  logic          [NumCores-1:0][OfferCountW-1:0] core_pkt_count;
+  logic          [NumCores-1:0][            3:0] pkt_core_take;
+  logic          [NumCores-1:0]                  core_stat_underflow;
+  logic          [NumCores-1:0]                  core_stat_overflow;
+  logic          [NumCores-1:0]                  core_stat_group_valid;
+  udc_gstat_t    [NumCores-1:0]                  core_stat_group;
 
   udc_rst_sync u_rst_sync (
       .clk         (clk),

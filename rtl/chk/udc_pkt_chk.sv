@@ -2,35 +2,39 @@
 module udc_pkt_chk
   import udc_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input udc_cfg_sets_t                       cfg_sets,
-    input logic                                cfg_pkt_frame_valid,
-    input logic                                cfg_pkt_frame_set,
-    input logic                                pkt_cfg_frame_done,
-    input logic                                pkt_cfg_frame_set,
-    input logic          [  NumCores-1:0][3:0] rbuf_pkt_count,
-    input logic          [  NumCores-1:0][3:0] pkt_rbuf_take,
-    input logic                                m_axis_tvalid,
-    input logic                                m_axis_tready,
-    input logic          [  OutDataW-1:0]      m_axis_tdata,
-    input logic          [  OutBytes-1:0]      m_axis_tkeep,
-    input logic                                m_axis_tlast,
-    input logic                                m_axis_tuser,
-    input logic                                pkt_stat_frame_done,
-    input logic                                pkt_stat_frame_set,
-    input logic          [          31:0]      pkt_stat_frame_bytes,
-    input logic          [           1:0]      queue_valid_q,
-    input logic          [           2:0]      fill,
-    input logic          [           2:0]      out_valid_q,
-    input logic                                lanes_valid_q,
-    input logic          [PicHeightW-1:0]      lines_left_q,
-    input logic          [    ChunkW-1:0]      chunk_left_q,
-    input logic          [           1:0]      phase_q,
-    input logic                                bind_q,
-    input logic                                frame_start,
-    input logic                                start_set,
-    input logic          [           1:0]      copy_current
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input udc_cfg_sets_t                                   cfg_sets,
+    input logic                                            cfg_pkt_frame_valid,
+    input logic                                            cfg_pkt_frame_set,
+    input logic                                            pkt_cfg_frame_done,
+    input logic                                            pkt_cfg_frame_set,
+    input logic          [  NumCores-1:0][OfferCountW-1:0] rbuf_pkt_count,
+    input logic          [  NumCores-1:0][            3:0] pkt_rbuf_take,
+    input logic          [  NumCores-1:0][            3:0] take_d,
+    input logic          [  NumCores-1:0][            3:0] take_prev_q,
+    input logic          [  NumCores-1:0][OfferCountW-1:0] count_q,
+    input logic          [  NumCores-1:0][OfferCountW-1:0] view,
+    input logic                                            m_axis_tvalid,
+    input logic                                            m_axis_tready,
+    input logic          [  OutDataW-1:0]                  m_axis_tdata,
+    input logic          [  OutBytes-1:0]                  m_axis_tkeep,
+    input logic                                            m_axis_tlast,
+    input logic                                            m_axis_tuser,
+    input logic                                            pkt_stat_frame_done,
+    input logic                                            pkt_stat_frame_set,
+    input logic          [          31:0]                  pkt_stat_frame_bytes,
+    input logic          [           1:0]                  queue_valid_q,
+    input logic          [           2:0]                  fill,
+    input logic          [           2:0]                  out_valid_q,
+    input logic                                            lanes_valid_q,
+    input logic          [PicHeightW-1:0]                  lines_left_q,
+    input logic          [    ChunkW-1:0]                  chunk_left_q,
+    input logic          [           1:0]                  phase_q,
+    input logic                                            bind_q,
+    input logic                                            frame_start,
+    input logic                                            start_set,
+    input logic          [           1:0]                  copy_current
 );
 
   localparam int unsigned OutDepth = 3;
@@ -77,23 +81,57 @@ module udc_pkt_chk
   else $error("partial beat before the end of a packet");
 
   // TAKES
+  // A take leaves from a flop, and the packetizer's view of a column is the
+  // count it holds less the takes that count has not seen. Every property is
+  // on the packetizer's side, and the rate buffer's checker asserts that
+  // each take finds its bytes due and present there.
+  logic [NumCores-1:0][3:0] take_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_seen_q <= '0;
+    end else begin
+      take_seen_q <= take_d;
+    end
+  end
+
   for (genvar col = 0; col < NumCores; col++) begin : gen_take
-    take_le_count_a :
+    take_registered_a :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-        pkt_rbuf_take[col] <= rbuf_pkt_count[col])
-    else $error("column %0d: take above count", col);
+        pkt_rbuf_take[col] == take_seen_q[col])
+    else $error("column %0d: take does not leave from its flop", col);
+
+    view_in_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+        (OfferCountW + 1)'(pkt_rbuf_take[col]) + (OfferCountW + 1)'(take_prev_q[col]) <=
+        (OfferCountW + 1)'(count_q[col]))
+    else $error("column %0d: takes in flight exceed the count they were taken from", col);
+
+    take_le_view_a :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+        OfferCountW'(take_d[col]) <= view[col])
+    else $error("column %0d: take above the packetizer's view", col);
+
+    take_beat_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+        take_d[col] <= 4'(OutBytes))
+    else $error("column %0d: take above a beat", col);
 
     count_range_a :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-        rbuf_pkt_count[col] <= 4'(OutBytes))
-    else $error("column %0d: count above a beat", col);
+        rbuf_pkt_count[col] <= OfferCountW'(OfferBytes + OutBytes))
+    else $error("column %0d: count above the offer cap", col);
   end
 
   logic [5:0] take_sum;
+  logic [5:0] take_out_sum;
+
   always_comb begin
-    take_sum = '0;
+    take_sum     = '0;
+    take_out_sum = '0;
     for (int unsigned col = 0; col < NumCores; col++) begin
-      take_sum = take_sum + 6'(pkt_rbuf_take[col]);
+      take_sum     = take_sum + 6'(take_d[col]);
+      take_out_sum = take_out_sum + 6'(pkt_rbuf_take[col]);
     end
   end
 
@@ -243,6 +281,43 @@ module udc_pkt_chk
     end
   end
 
+  // BYTES TAKEN AND SENT
+  // A take shows on its flop a cycle after the beat is formed, and the beat
+  // leaves at least two cycles after that, so the line bytes taken never
+  // trail those sent and lead them by at most the beats held here. The next
+  // frame takes nothing before its header has pushed the last beat out.
+  localparam int unsigned HeldBytes = (OutDepth + 2) * OutBytes;
+
+  logic [FrameBytesW-1:0] taken_q;
+  logic [FrameBytesW-1:0] line_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q     <= '0;
+      line_sent_q <= '0;
+    end else begin
+      taken_q <= taken_q + FrameBytesW'(take_out_sum);
+      if (handshake && header_sent_q) begin
+        line_sent_q <= line_sent_q + FrameBytesW'(beat_bytes);
+      end
+    end
+  end
+
+  taken_leads_sent_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      (taken_q >= line_sent_q) && (taken_q - line_sent_q <= FrameBytesW'(HeldBytes)))
+  else $error("%0d line bytes taken against %0d sent", taken_q, line_sent_q);
+
+  taken_equals_sent_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      frame_sent |-> taken_q == line_sent_q + FrameBytesW'(beat_bytes))
+  else
+    $error(
+        "frame ends with %0d line bytes taken and %0d sent",
+        taken_q,
+        line_sent_q + FrameBytesW'(beat_bytes)
+    );
+
   beat_in_frame_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       m_axis_tvalid |-> link_valid)
@@ -317,6 +392,10 @@ bind udc_pkt udc_pkt_chk u_pkt_chk (
     .pkt_cfg_frame_set(pkt_cfg_frame_set),
     .rbuf_pkt_count(rbuf_pkt_count),
     .pkt_rbuf_take(pkt_rbuf_take),
+    .take_d(take_d),
+    .take_prev_q(take_prev_q),
+    .count_q(count_q),
+    .view(view),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
     .m_axis_tdata(m_axis_tdata),

@@ -18,7 +18,7 @@ module udc_rbuf_chk
     input logic          [             2:0] smux_rbuf_count,
     input logic                             smux_rbuf_slice_last,
     input logic                             pred_rbuf_slot_valid,
-    input logic          [             3:0] rbuf_pkt_count,
+    input logic          [ OfferCountW-1:0] rbuf_pkt_count,
     input logic          [             3:0] pkt_rbuf_take,
     input logic                             rbuf_ife_stop,
     input logic                             rbuf_stat_underflow,
@@ -113,23 +113,36 @@ module udc_rbuf_chk
   assign checking = rst_n && reset_seen_q;
 
   // OFFER AND TAKE
+  // The take comes from a packetizer flop and reaches the counts a cycle
+  // after the packetizer decided it, so it is checked against the counts
+  // that do not yet include it.
+  localparam int OfferCap = OfferBytes + OutBytes;
+
   count_range_a :
-  assert property (@(posedge clk) disable iff (!checking) rbuf_pkt_count <= 4'(OutBytes))
-  else $error("more than a beat offered");
+  assert property (@(posedge clk) disable iff (!checking) rbuf_pkt_count <= OfferCountW'(OfferCap))
+  else $error("more than the offer cap offered");
 
-  take_le_count_a :
-  assert property (@(posedge clk) disable iff (!checking) pkt_rbuf_take <= rbuf_pkt_count)
-  else $error("packetizer took more than offered");
+  take_range_a :
+  assert property (@(posedge clk) disable iff (!checking) pkt_rbuf_take <= 4'(OutBytes))
+  else $error("more than a beat taken");
 
-  count_le_due_a :
-  assert property (@(posedge clk) disable iff (!checking) DueW'(rbuf_pkt_count) <= due_avail_q)
-  else $error("bytes offered before they are due");
+  take_le_due_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      (DueW'(pkt_rbuf_take) <= due_avail_q) &&
+      (WindowCountW'(pkt_rbuf_take) <= window_count))
+  else $error("packetizer took bytes that are not due or not present");
 
-  // Due bytes are offered as soon as they are due, so the output timing
-  // never depends on when the words were written.
+  offer_count_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      (DueW'(rbuf_pkt_count) <= due_avail_q) &&
+      (WindowCountW'(rbuf_pkt_count) <= window_count))
+  else $error("bytes offered before they are due or present");
+
+  // Due bytes are offered as soon as they are due, up to the cap, so the
+  // output timing never depends on when the words were written.
   due_offered_a :
   assert property (@(posedge clk) disable iff (!checking)
-      (due_avail_q >= DueW'(OutBytes)) ? (rbuf_pkt_count == 4'(OutBytes)) :
+      (due_avail_q >= DueW'(OfferCap)) ? (rbuf_pkt_count == OfferCountW'(OfferCap)) :
                                        (DueW'(rbuf_pkt_count) == due_avail_q))
   else $error("due bytes not in the window");
 

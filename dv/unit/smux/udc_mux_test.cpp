@@ -12,6 +12,8 @@ namespace {
 
 constexpr int kIdleSlotCycles = 3;
 constexpr int kOfferDelay = 20;  // loop exit to the slot's bytes in rbuf_pkt_count
+constexpr int kOfferBytes = 16;  // bytes in rbuf_pkt_data
+constexpr int kOfferCap = kOfferBytes + udc::kBeatBytes;  // most bytes rbuf_pkt_count offers
 constexpr int kFrameStartStall = 1500;  // link stall from each later frame's first group
 constexpr int kHoldSpread = 32;         // cycles over which a link hold is released
 constexpr int kHoldLead = 6;            // release point of a one-slice hold, in groups before the slice end
@@ -227,7 +229,7 @@ class MuxTest {
   void take_bytes(uint64_t cycle);
   void count_slot(uint64_t cycle, int group_slice);
   void check_offer(uint64_t cycle);
-  long due_backlog(uint64_t cycle) const;
+  long due_backlog(uint64_t cycle, size_t from) const;
   void check_stop(uint64_t cycle, bool underflow);
   void slice_closed();
   void hold_release(uint64_t cycle, int slice, int n);
@@ -252,7 +254,12 @@ class MuxTest {
   std::vector<uint8_t> byte_stream_;
   std::vector<long> byte_slice_end_;
   size_t word_pos_ = 0;
-  size_t byte_pos_ = 0;
+  size_t byte_pos_ = 0;  // bytes the bench has taken
+  // The bench takes like the packetizer: the take leaves a cycle after it is
+  // decided, and the count it decides on is one registered a cycle earlier.
+  int count_in_ = 0;
+  int take_out_ = 0;   // take decided last cycle, on the port now
+  int take_prev_ = 0;  // take decided two cycles ago
   size_t slice_of_word_ = 0;
   long zero_words_ = 0;
   long stop_cycles_ = 0;
@@ -298,9 +305,11 @@ void MuxTest::check_offer(uint64_t cycle) {
   int due = 0;
   int due_head = -1;  // due bytes up to the end of the head slice, when it ends in the beat
   size_t slice = 0;
-  for (size_t pos = byte_pos_; pos < byte_stream_.size() && due < udc::kBeatBytes; ++pos, ++due) {
+  // the rate buffer has not yet seen the take on the port
+  const size_t rbuf_pos = byte_pos_ - static_cast<size_t>(take_out_);
+  for (size_t pos = rbuf_pos; pos < byte_stream_.size() && due < kOfferCap; ++pos, ++due) {
     while (static_cast<long>(pos) >= byte_slice_end_[slice]) ++slice;
-    if (pos > byte_pos_ && static_cast<long>(pos) == (slice == 0 ? 0 : byte_slice_end_[slice - 1]) && due_head < 0)
+    if (pos > rbuf_pos && static_cast<long>(pos) == (slice == 0 ? 0 : byte_slice_end_[slice - 1]) && due_head < 0)
       due_head = due;
     const long base = slice == 0 ? 0 : byte_slice_end_[slice - 1];
     const long index = slices_[slice].due_slot[pos - base];
@@ -311,12 +320,12 @@ void MuxTest::check_offer(uint64_t cycle) {
   verdict_.count_check();
   if (offered > due || offered != due) {
     size_t head = 0;
-    while (static_cast<long>(byte_pos_) >= byte_slice_end_[head]) ++head;
+    while (static_cast<long>(rbuf_pos) >= byte_slice_end_[head]) ++head;
     const long base = head == 0 ? 0 : byte_slice_end_[head - 1];
-    verdict_.mismatch(cycle, static_cast<long>(byte_pos_) - base,
+    verdict_.mismatch(cycle, static_cast<long>(rbuf_pos) - base,
                       "rbuf_pkt_count at the head of slice " + std::to_string(head), offered, due, "byte");
     if (args_.verbose) {
-      for (size_t pos = byte_pos_; pos < byte_pos_ + udc::kBeatBytes && pos < byte_stream_.size(); ++pos) {
+      for (size_t pos = rbuf_pos; pos < rbuf_pos + kOfferCap && pos < byte_stream_.size(); ++pos) {
         size_t sl = 0;
         while (static_cast<long>(pos) >= byte_slice_end_[sl]) ++sl;
         const long b0 = sl == 0 ? 0 : byte_slice_end_[sl - 1];
@@ -330,10 +339,10 @@ void MuxTest::check_offer(uint64_t cycle) {
 }
 
 // Due bytes not yet taken, from the head of the stream
-long MuxTest::due_backlog(uint64_t cycle) const {
+long MuxTest::due_backlog(uint64_t cycle, size_t from) const {
   long backlog = 0;
   size_t slice = 0;
-  for (size_t pos = byte_pos_; pos < byte_stream_.size(); ++pos) {
+  for (size_t pos = from; pos < byte_stream_.size(); ++pos) {
     while (static_cast<long>(pos) >= byte_slice_end_[slice]) ++slice;
     const long base = slice == 0 ? 0 : byte_slice_end_[slice - 1];
     const long index = slices_[slice].due_slot[pos - base];
@@ -350,7 +359,8 @@ long MuxTest::due_backlog(uint64_t cycle) const {
 // smaller allowance of the head slice's and the newest slice's frames applies to the
 // stop, and UNDERFLOW needs the head slice's own allowance to be exceeded.
 void MuxTest::check_stop(uint64_t cycle, bool underflow) {
-  const long backlog = due_backlog(cycle);
+  // taken as the rate buffer has seen them, one take behind its counts as before
+  const long backlog = due_backlog(cycle, byte_pos_ - static_cast<size_t>(take_out_));
   size_t head = 0;
   while (static_cast<long>(byte_pos_) >= byte_slice_end_[head]) ++head;
   const size_t newest = slot_cycles_.empty() ? head : slot_cycles_.size() - 1;
@@ -607,7 +617,10 @@ void MuxTest::check_words(uint64_t cycle) {
 
 // LINK
 void MuxTest::take_bytes(uint64_t cycle) {
-  const int offered = top_->rbuf_pkt_count;
+  const int view = count_in_ - take_out_ - take_prev_;
+  verdict_.count_check();
+  if (view < 0) verdict_.error(cycle, "takes in flight exceed the count they were taken from");
+  const int offered = std::max(0, std::min(view, udc::kBeatBytes));
   int take = offered;
   switch (sc_.link) {
     case Link::Ready: break;
@@ -636,9 +649,15 @@ void MuxTest::take_bytes(uint64_t cycle) {
       }
       break;
   }
-  top_->pkt_rbuf_take = static_cast<uint8_t>(take);
+  // the offered bytes lack the take on the port
+  const int skip = take_out_;
+  top_->pkt_rbuf_take = static_cast<uint8_t>(take_out_);
+  take_prev_ = take_out_;
+  take_out_ = take;
+  count_in_ = top_->rbuf_pkt_count;
   for (int i = 0; i < take; ++i) {
-    const uint8_t got = static_cast<uint8_t>(top_->rbuf_pkt_data >> (8 * i));
+    const int index = skip + i;
+    const uint8_t got = static_cast<uint8_t>(top_->rbuf_pkt_data[index / 4] >> (8 * (index % 4)));
     verdict_.count_check();
     if (byte_pos_ >= byte_stream_.size()) {
       verdict_.error(cycle, "rate buffer byte beyond the last slice");
