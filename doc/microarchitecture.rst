@@ -395,10 +395,9 @@ Rate buffer
 ``udc_rbuf`` stores the words in SRAM and appends zero fill after the last word
 of a slice up to ``SB`` bits. It counts slots from the group tags of pred's loop
 exit delayed by ``RbufSlotDelay`` (16) cycles, and idle slots (3 cycles with no
-slot) while a finished slice owes bits. It offers the packetizer the next 8
-bytes of the column stream (``rbuf_pkt_data``, first byte in bits 7:0) with
-``rbuf_pkt_count`` (0 to 8) of them due and present, and the packetizer takes
-``pkt_rbuf_take`` (0 to ``rbuf_pkt_count``) bytes per cycle. A slot shows in
+slot) while a finished slice owes bits. It offers the packetizer the next 16
+bytes of the column stream and a count of the bytes from the first of them
+that are due and present, and the packetizer returns its take. A slot shows in
 ``rbuf_pkt_count`` 20 cycles after its group's loop exit. It asserts
 ``rbuf_ife_stop`` when the stored bits, less those written but not yet due,
 pass the lag budget of ``lag + Bint + 64`` bits, or when 30 of its 32 slice
@@ -406,13 +405,40 @@ records are in use, and pulses ``rbuf_stat_underflow`` in the first cycle of
 that stop. The stop is registered, so it reaches the front end one cycle after
 the decision.
 
-The bytes on offer come from a ring of 40 bytes in five rows of 8. A fetch of
+The cores sit apart from the packetizer on the chip, so every signal between
+them leaves a flop and reaches a flop on the other side through at most one
+compare or mux level:
+
+======================  ===========  ==========================================
+Signal                  Width        Contents
+======================  ===========  ==========================================
+``rbuf_pkt_data``       16 bytes     stream bytes from the read pointer, first
+                                     byte in bits 7:0, from the offer register
+``rbuf_pkt_count``      0 to 24      bytes from the read pointer that are due
+                                     and present, at most ``OfferCap`` (24)
+``pkt_rbuf_take``       0 to 8       bytes the packetizer took in the cycle
+                                     before, from its take register
+``rbuf_ife_stop``       1 bit        stop, from ``stop_q``
+``rbuf_stat_underflow`` 1 bit        first cycle of a stop for the budget or
+                                     the records, from ``underflow_q``
+======================  ===========  ==========================================
+
+The offer register and the count register are loaded from the next values of
+the ring and the counts, so they show the state of their own cycle, as the
+combinational offer they replaced did. The take selects among values formed
+for every take from 0 to 8, as a one-hot AND-OR, in the due count, the
+window count, the read pointer and both offer registers. Nothing else in the
+rate buffer reads it.
+
+The bytes on offer come from a ring of 64 bytes in eight rows of 8. A fetch of
 up to 8 bytes from the SRAM is rotated to its lanes and written at the write
-pointer, and the offer is read from the two rows under the read pointer, so no
-byte moves once it is written. A fetch starts while the ring and the two
-fetches in flight hold at most 32 bytes. The ring keeps the size of the
-shifting window it replaced, because a ring of 32 bytes let the offer fall
-short of the due bytes in the multiplexer's unit bench.
+pointer, so no byte moves once it is written. A fetch starts while the ring
+and the two fetches in flight hold at most 56 bytes. The offer register reads
+24 bytes from the four rows under the read pointer and keeps the 16 that
+start after the take. The ring is larger than the 40 bytes it had with a
+combinational offer, because it must hold ``OfferCap`` due bytes while the
+fetches that refill it and the takes not yet seen are in flight, and the
+checker asserts that it always does (``due_offered_a``).
 
 The schedule follows the due terms with two rate sequencers. One serves the
 oldest slice that is not yet fully due. The spare serves the oldest slice after
@@ -512,6 +538,34 @@ last beat is formed, then sends for every picture line the chunks of columns 0
 to ``m - 1`` in order, taking bytes from the columns' rate buffers. A beat leaves when it is
 full or ends its packet. It pulses ``pkt_cfg_frame_done`` and
 ``pkt_stat_frame_done`` after each frame's last beat.
+
+The take is registered as it leaves (``take_q``), and each column's count is
+registered as it arrives (``count_q``). A count seen here was formed before
+the rate buffer saw the takes of the last two cycles, and the offered bytes
+before it saw the take of the last cycle. The packetizer keeps both takes
+(``take_q``, ``take_prev_q``) and works from its view of each column:
+
+* the bytes it can take are ``count_q - take_q - take_prev_q``;
+* the bytes of a beat start ``take_q`` bytes into ``rbuf_pkt_data``, which a
+  byte select of the column's offer forms in the cycle the beat is taken.
+
+Two takes of up to 8 bytes are unseen in the count, so the count runs to 24
+bytes and the view still holds a full beat whenever 24 or more bytes are due,
+and one take is unseen in the bytes, so 16 bytes cover it. A column can then
+give a beat every cycle, which 4 columns at 12 bpp need in about 75% of the
+cycles. The view is the count of the previous design one cycle later, so the
+beats are formed as before and every line beat, and every header that follows
+a frame's last beat, leaves one cycle later. A header that starts with the
+packetizer idle is not moved.
+
+The checker asserts that the takes in flight never exceed the count they were
+taken from (``view_in_range_a``), that a take fits the view
+(``take_le_view_a``) and that the line bytes taken equal those sent at each
+frame end and lead them by at most the beats held in between
+(``taken_equals_sent_a``, ``taken_leads_sent_a``). The rate buffer's checker
+asserts that every take finds its bytes due and present there
+(``take_le_due_a``). Reset clears the takes, the counts and the offers
+together, because the packetizer and the cores share ``rst_n``.
 
 The packetizer keeps its own copy of each set's header and line fields. The
 copy is loaded when ``cfg_pkt_frame_valid`` binds a frame to the set, which is
