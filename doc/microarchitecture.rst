@@ -409,19 +409,19 @@ The cores sit apart from the packetizer on the chip, so every signal between
 them leaves a flop and reaches a flop on the other side through at most one
 compare or mux level:
 
-======================  ===========  ==========================================
-Signal                  Width        Contents
-======================  ===========  ==========================================
-``rbuf_pkt_data``       16 bytes     stream bytes from the read pointer, first
-                                     byte in bits 7:0, from the offer register
-``rbuf_pkt_count``      0 to 24      bytes from the read pointer that are due
-                                     and present, at most ``OfferCap`` (24)
-``pkt_rbuf_take``       0 to 8       bytes the packetizer took in the cycle
-                                     before, from its take register
-``rbuf_ife_stop``       1 bit        stop, from ``stop_q``
-``rbuf_stat_underflow`` 1 bit        first cycle of a stop for the budget or
-                                     the records, from ``underflow_q``
-======================  ===========  ==========================================
+=========================  ===========  ==========================================
+Signal                     Width        Contents
+=========================  ===========  ==========================================
+``rbuf_pkt_data``          16 bytes     stream bytes from the read pointer, first
+                                        byte in bits 7:0, from the offer register
+``rbuf_pkt_count``         0 to 24      bytes from the read pointer that are due
+                                        and present, at most ``OfferCap`` (24)
+``pkt_rbuf_take``          0 to 8       bytes the packetizer took in the cycle
+                                        before, from its take register
+``rbuf_ife_stop``          1 bit        stop, from ``stop_q``
+``rbuf_stat_underflow``    1 bit        first cycle of a stop for the budget or
+                                        the records, from ``underflow_q``
+=========================  ===========  ==========================================
 
 The offer register and the count register are loaded from the next values of
 the ring and the counts, so they show the state of their own cycle, as the
@@ -429,6 +429,12 @@ combinational offer they replaced did. The take selects among values formed
 for every take from 0 to 8, as a one-hot AND-OR, in the due count, the
 window count, the read pointer and both offer registers. Nothing else in the
 rate buffer reads it.
+
+The takes reach the rate buffer a cycle after the packetizer decides them.
+The stop rule reads only the stored bits and the bits written but not yet
+due, which no take changes, so the lag budget and its rule stay as they are.
+The larger ring holds more of a stalled link's backlog out of the SRAM, which
+lengthens the measured stall without ``UNDERFLOW`` by 16 to 19 cycles.
 
 The bytes on offer come from a ring of 64 bytes in eight rows of 8. A fetch of
 up to 8 bytes from the SRAM is rotated to its lanes and written at the write
