@@ -340,6 +340,80 @@ for every BP unit. The rows below are what was shown.
      - model self-test (``decode_rejects_bp_before_line``, a vector
        rewritten to ``i + 1`` is rejected and ``i`` decodes)
 
+The take of the packetizer was then registered, with the rate buffer's offer
+count and 16 offered bytes leaving from flops, and the packetizer subtracts its
+takes in flight from each count. The change was reviewed in the same way, with
+a beat that spans two columns with the second column one byte short and the
+full beat from that column in the next cycle, a partial line end followed at
+once by column 0, a link stall at the smallest lag budget, a reset with takes
+in flight, header beats and frames with fewer columns. The view of each column
+never passed the bytes due and present, the offered bytes started at the right
+byte after every take, and the stall without ``UNDERFLOW`` at the smallest
+budget grew from 645 to 661 cycles. The spans are run in ``odd_widths_columns``
+and ``take_drain_lines``, the partial line ends in ``frac_bpp_l20`` and
+``take_drain_lines``, where a stalled link's backlog drains at up to a beat a
+cycle, and the reset in ``reset_mid_traffic``, ``reset_phases`` and
+``reset_takes_in_flight``. No cover point shows that a spanning beat ever waits
+on its second column. Two spans in a row need a chunk under 16 bytes, which no
+valid set with two or more columns has, because ``G x Smin <= B - X`` keeps the
+chunk at 17 bytes or more. The rows below are statements of the documents that
+the change left wrong.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The timing budget still gives the packetizer 2 cycles and the fixed
+       stages 34. A line beat whose last byte shows in ``rbuf_pkt_count`` in
+       cycle ``t`` is in ``count_q`` at ``t + 1``, is taken then, reaches
+       the lane register at ``t + 2`` and the port at ``t + 3``.
+     - low
+     - The packetizer row reads 3 cycles and the fixed stages 35, which stay
+       within ``Cpipe`` (56).
+     - ``latency_l16`` and every other latency test, which check the sum at
+       the ports
+   * - P2
+     - The note says every signal between the cores and the packetizer
+       reaches a flop through at most one compare or mux level. The offered
+       bytes pass the byte select of the take, the column select and the
+       header select before the lane register. In ``make synth TOP=udc_pkt``
+       the worst path runs from ``rbuf_pkt_data[70]`` through 11 cells
+       (431 ps after the 375 ps input delay) to ``lanes_q[97]``, with
+       1,032.8 ps of slack.
+     - low
+     - The note names the three selects on the offered bytes. The unit meets
+       its margin, and the wire from the cores has not been timed at the top.
+     - none (text)
+   * - P3
+     - The note says no take changes the stored bits that the stop rule
+       reads. A fetch out of the SRAM waits for room in the ring, and that
+       room opens when the take reaches the rate buffer. With one column
+       draining a backlog, a take decided in cycle ``t`` lowers the ring's
+       count at ``t + 2`` in place of ``t + 1``, so the next 8 bytes leave
+       the SRAM a cycle later.
+     - low
+     - The note gives the real reason the budget holds. During a stall no
+       take is made, and the ring, now 24 bytes larger, keeps 192 more due
+       bits out of the SRAM than before, which more than covers the cycle.
+     - ``stall_margin`` (longest stall without ``UNDERFLOW`` 661 cycles
+       against 591 allowed)
+   * - P4
+     - The verification note still gives the stall figures of the 40-byte
+       ring, 645 cycles and a margin of 54 in ``stall_margin``. The case now
+       measures 661 cycles and a margin of 70 after packets 3, 9 and 14,
+       which is the 192 bits of the larger ring at 12 bits a cycle.
+     - low
+     - The figures of ``stall_margin``, ``stall_margin_bp``,
+       ``stall_margin_m2`` and ``stall_margin_m3`` are measured again and
+       replaced.
+     - ``stall_margin``, ``stall_margin_bp``
+
 Faults found while building
 ---------------------------
 
