@@ -405,13 +405,14 @@ the change left wrong.
        against 591 allowed)
    * - P4
      - The verification note still gives the stall figures of the 40-byte
-       ring, 645 cycles and a margin of 54 in ``stall_margin``. The case now
-       measures 661 cycles and a margin of 70 after packets 3, 9 and 14,
-       which is the 192 bits of the larger ring at 12 bits a cycle.
+       ring, 645 and 651 cycles in ``stall_margin`` and ``stall_margin_bp``.
+       They now measure 661 cycles (margin 70) and 664 cycles (margin 71)
+       after packets 3, 9 and 14. The microarchitecture note gives the gain
+       as 16 to 19 cycles, and ``stall_margin_bp`` gains 13.
      - low
-     - The figures of ``stall_margin``, ``stall_margin_bp``,
-       ``stall_margin_m2`` and ``stall_margin_m3`` are measured again and
-       replaced.
+     - Both notes take the measured figures. ``stall_margin_m2`` and
+       ``stall_margin_m3`` have not been run on the change, so their table
+       must be measured again.
      - ``stall_margin``, ``stall_margin_bp``
 
 Faults found while building
