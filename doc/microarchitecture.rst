@@ -49,12 +49,15 @@ per set, instead of decoding ``cfg_sets`` in their datapath. The predictor's
 front end does this for its flatness thresholds only. The line store, block
 prediction, the entropy coder, the rest of the predictor's front end and the
 input front end read the set of the group or frame in hand from ``cfg_sets``
-directly. A slice core reads a new set no earlier than 4 cycles after it shows
-on ``cfg_sets``, which leaves room for those registers. The front end issues
-the first group of a frame no earlier than 5 cycles after ``ife_cfg_start`` (2
-cycles of input register and colour transform, 3 from the deal buffer write to
-the issue). Its checker asserts the weaker bound of ``CfgSettleCycles`` (4)
-cycles after ``ife_cfg_start``, which is what the units rely on.
+directly. Inside a slice core these units read the core's own registered copy
+of ``cfg_sets`` (see `Slice core ports`_). A slice core reads a new set no
+earlier than 4 cycles after it shows on ``cfg_sets``, which leaves room for
+those registers. The front end issues the first group of a frame no earlier
+than 5 cycles after ``ife_cfg_start`` (2 cycles of input register and colour
+transform, 3 from the deal buffer write to the issue). Its checker asserts the
+weaker bound of ``CfgSettleCycles`` (4) cycles after ``ife_cfg_start``, which
+is what the units rely on. The core's port registers delay the sets, the
+strobe and the groups by the same cycle, so the units see the same spacing.
 
 The copies load on ``cfg_sets_load``. Bit ``s`` is the registered bind of set
 ``s`` (the one the packetizer receives as ``cfg_pkt_frame_valid``), so it is
@@ -95,8 +98,10 @@ cadence: after a group with ``last_pix + 1`` real pixels, the next group of the
 column is issued no earlier than ``last_pix + 1`` cycles later, so groups inside
 a line are at least 3 cycles apart and the first group of a line can follow a
 short last group after 1 or 2 cycles. The front end issues a group only when
-all its pixels are in the deal buffer. ``rbuf_ife_stop`` from the core holds the
-next group while asserted.
+all its pixels are in the deal buffer. ``rbuf_ife_stop`` holds the next group
+while asserted. It is the core's stop registered once more in ``udc_top``, so a
+stop decision holds the issue ``RbufStopLatency`` (2) cycles later. A group
+reaches the units of its core ``CoreInLatency`` (1) cycle after the issue.
 
 In 4:2:2 and 4:2:0 a group that codes chroma unit ``u`` of component ``c``
 carries chroma samples ``3u`` to ``3u + 2`` of that component in
@@ -110,6 +115,58 @@ cycle earlier, so 4:4:4 reads and timing are unchanged.
 The tag (``udc_gtag_t``) is produced by the front end and carried through pred,
 ec, smux and rbuf. It names the frame's set, the frame, slice and line
 boundaries, the line and group numbers and the number of real pixels.
+
+Slice core ports
+----------------
+
+In a chip the four cores are placed apart from the front end, the
+configuration unit, the packetizer and the status unit. Every signal across a
+core's boundary therefore leaves a flop and passes at most a compare or a mux
+before the first flop on the other side. The core registers its group and set
+inputs at the port and feeds every unit from those flops, and ``udc_top``
+registers the stop and the two sticky events on their way out. The group
+payload register has an enable and no reset, and its valid is reset.
+
+=========================  ===  ==================================  ==================================
+Port                       Dir  Driven by                           First flop on the other side
+=========================  ===  ==================================  ==================================
+``cfg_sets``               in   ``sets_q`` (``udc_cfg``)            ``cfg_sets_q``, per set, loaded on
+                                                                    ``cfg_sets_load``
+``cfg_sets_load``          in   ``frame_valid_q`` and a compare of  ``cfg_sets_load_q``
+                                ``frame_set_q`` (``udc_cfg``)
+``ife_core_group_valid``   in   ``slot_count_q`` and ``wait_q``     ``ife_core_group_valid_q``
+                                compares, gated by the registered
+                                stop (``udc_ife_deal``)
+``ife_core_group``         in   ``slot_group_q``, picked by         ``ife_core_group_q``, loaded on the
+                                ``slot_rd_q`` (``udc_ife_deal``)    group valid
+``core_ife_stop``          out  ``stop_q`` (``udc_rbuf``)           ``core_ife_stop_q`` (``udc_top``)
+``core_stat_underflow``    out  ``underflow_q`` (``udc_rbuf``)      ``core_stat_underflow_q``
+                                                                    (``udc_top``)
+``core_stat_overflow``     out  ``rc_stat_overflow`` (``udc_rc``)   ``core_stat_overflow_q``
+                                                                    (``udc_top``)
+``core_stat_group_valid``  out  ``ec_stat_valid`` (``udc_ec``)      ``group_valid_q1`` (``udc_stat``)
+``core_stat_group``        out  ``ec_stat_group`` (``udc_ec``)      ``group_q1`` (``udc_stat``), loaded
+                                                                    on the event valid
+``core_pkt_data`` (a)      out  the store's ``window_q`` through    the packetizer's beat register,
+                                the offer rotate by ``read_ptr_q``  through its lane select
+``core_pkt_count`` (a)     out  ``due_avail_q`` and                 none before the packetizer's fire
+                                ``window_count_q`` through          decision, which reaches its beat,
+                                compares and a mux                  phase and take
+``pkt_core_take`` (a)      in   the packetizer's fire decision,     the rate buffer's due count and
+                                from the counts                     the store's read pointer, through
+                                                                    adders
+=========================  ===  ==================================  ==================================
+
+The rows marked (a) are the column byte stream as it is in this release. Its
+count and take still form a path through both units and the boundary, and
+they are to be registered in the rate buffer and the packetizer.
+
+The set copy loads on the strobe, and the strobe is delayed with it, so every
+unit of the core loads its own per-set registers in the first cycle the new
+set shows on ``cfg_sets_q``. The group register adds ``CoreInLatency`` (1)
+cycle to the output timeline, which is counted in ``Cpipe``. The stop register
+adds a cycle to the flight window of the rate buffer (see `Rate buffer`_). The
+two registered events reach ``IRQ_STATUS`` a cycle later than before.
 
 Unit contracts
 --------------
@@ -403,8 +460,8 @@ bytes of the column stream (``rbuf_pkt_data``, first byte in bits 7:0) with
 ``rbuf_ife_stop`` when the stored bits, less those written but not yet due,
 pass the lag budget of ``lag + Bint + 64`` bits, or when 30 of its 32 slice
 records are in use, and pulses ``rbuf_stat_underflow`` in the first cycle of
-that stop. The stop is registered, so it reaches the front end one cycle after
-the decision.
+that stop. The stop is registered here and again in ``udc_top``, so it reaches
+the front end two cycles after the decision.
 
 The bytes on offer come from a ring of 40 bytes in five rows of 8. A fetch of
 up to 8 bytes from the SRAM is rotated to its lanes and written at the write
@@ -458,51 +515,50 @@ of the new set is written, and their backlog alone may exceed the new set's lag
 budget. The input is then held, without ``UNDERFLOW``, when the stored bits and
 what the groups in flight can still write would pass ``Rphys``. Each group in
 flight can still cause one request step of the mux, and the mux holds the
-steps of the last ``M`` groups. The hold therefore budgets ``M + 9`` groups of
+steps of the last ``M`` groups. The hold therefore budgets ``M + 10`` groups of
 ``A x maxSe`` bits plus stuffing up to the rate, and the zero padding of a slice
-end. The 9 follow from the pipeline:
+end. The 10 follow from the pipeline:
 
-==============================================================  ======
-Path                                                            Cycles
-==============================================================  ======
-stop decision to ``rbuf_ife_stop``                              1
-issue to loop exit (``PredEntryLatency + PredLoopCycles``)      7
-loop exit to lengths at the mux (``EcLenLatency``, ec)          3
-a carry, and a wait behind one (``EcCarryCycles`` each)         0 to 2
-lengths to words at the rate buffer (``MuxStepLatency``, smux)  4
-words to the stored count                                       1
-==============================================================  ======
+=================================================================  ======
+Path                                                               Cycles
+=================================================================  ======
+stop decision to the front end's issue gate (``RbufStopLatency``)  2
+issue to the core's units (``CoreInLatency``)                      1
+units to loop exit (``PredEntryLatency + PredLoopCycles``)         7
+loop exit to lengths at the mux (``EcLenLatency``, ec)             3
+a carry, and a wait behind one (``EcCarryCycles`` each)            0 to 2
+lengths to words at the rate buffer (``MuxStepLatency``, smux)     4
+words to the stored count                                          1
+=================================================================  ======
 
 A group counts against the decision of cycle ``t`` when it is issued by
-``t + 1`` and its words reach the stored count after ``t``. For a group that
-does not wait its issue falls in a window of 17 cycles (``FlightWindow``).
-Under the front end's cadence a group holds the next one back for as many
-cycles as it has real pixels, and a line has at least 16 pixels, so two short
-line-end groups are at least five full groups apart. A window of 17 cycles then
-holds at most 7 issues, whose six gaps (one short group and five full ones)
-span 16 cycles.
+``t + 2`` and its words reach the stored count after ``t``. For a group that
+does not wait its issue falls in a window of 19 cycles (``FlightWindow``), and
+for a group that waits behind a carry in a window of 20 cycles
+(``FlightWaitWindow``). Under the front end's cadence a group holds the next
+one back for as many cycles as it has real pixels, and a line has at least 16
+pixels, so two short line-end groups are at least five full groups apart. Two
+short gaps and five full ones span 17 cycles, and a third short gap needs 16
+cycles more, so a window of 19 or 20 cycles holds at most 8 issues. This holds
+wherever the waiting group sits in its window.
 
-A group that follows a carried group by one cycle waits a cycle in front of
-the packers, so its own window is 18 cycles (``FlightWaitWindow``). Only a
-slice's last group can both carry and hold the next group back by one cycle,
-so the waiting group is always a slice's first group, which has 3 real pixels.
-Its window opens with a full gap and still holds at most 7 issues. A window of
-18 cycles that opens on a short group can hold 8 (two short gaps and five full
-ones span 17 cycles), but none of its groups waits, so none of them has the
-longer window. ``FlightIssued`` (7) is computed from these constants in
-``udc_pkg``. We add one group for the first request step of a slice that
-starts in the window and one spare, which gives 9.
+``FlightIssued`` (8) is computed in ``udc_pkg`` by ``udc_flight_issues``, which
+packs the gaps of the densest line into the longer window. We add one group for
+the first request step of a slice that starts in the window and one spare,
+which gives 10.
 
-The rate buffer's checker counts loop exits in every window of 17 cycles and
-asserts at most 7 (``flight_bound_a``). The loop exit follows the issue by a
-fixed 7 cycles, so the count equals the issues of a window 7 cycles earlier.
+The rate buffer's checker counts loop exits in every window of 19 cycles and
+asserts at most 8 (``flight_bound_a``). The loop exit follows the issue by a
+fixed 8 cycles, so the count equals the issues of a window 8 cycles earlier.
 The entropy coder's checker counts the groups in flight directly, from each
 group's loop exit to its lengths plus the smux and store cycles of the table,
 so the count follows the coder's real latency, the wait included. It asserts
-at most 7 (``flight_a``), that only a slice's first group waits
+at most 8 (``flight_a``), that only a slice's first group waits
 (``wait_slice_first_a``), and that a waiting group is taken unchanged in the
 next cycle (``wait_kept_a``). The smux latency and the store cycle are taken
-from the table and are not checked by these assertions.
+from the table and are not checked by these assertions. A window of 20 cycles
+can no longer hold more issues than the budget, so the cover
+``wait_window_over_c`` of the rate buffer's checker cannot be reached.
 
 Packetizer
 ~~~~~~~~~~
@@ -585,6 +641,7 @@ Stage                                      Cycles
 input register and colour transform        2
 deal buffer write to group issue           3, plus up to 5 pixels for a
                                            subsampled Cb unit
+slice core port register                   ``CoreInLatency`` (1)
 pred front end to loop entry               ``PredEntryLatency`` (4)
 loop                                       3
 drain slot delay                           ``RbufSlotDelay`` (16)
@@ -593,8 +650,8 @@ packetizer, output register included       2, plus the wait for the rest
                                            of the beat
 =========================================  ===============================
 
-The fixed stages add up to 34 cycles. With the waits they must stay within
-``Cpipe`` (56), which enters the latency ``D``. The latency tests check the
+The fixed stages add up to 35 cycles. With the waits they must stay within
+``Cpipe`` (57), which enters the latency ``D``. The latency tests check the
 sum at the ports.
 
 Error handling

@@ -81,12 +81,14 @@ package udc_pkg;
   localparam int unsigned LagW = 17;  // signed
   localparam int unsigned DealLimitW = 10;
   localparam int unsigned GapW = 16;
-  localparam int unsigned PipeCycles = 56;  // Cpipe
+  localparam int unsigned PipeCycles = 57;  // Cpipe
   localparam int unsigned RbufBits = 32768;  // Rphys
   localparam int unsigned DealPixels = 1024;
   localparam int unsigned DealMargin = 8;
 
   // UNIT TIMING CONTRACTS
+  localparam int unsigned CoreInLatency = 1;  // group port to the units of a slice core
+  localparam int unsigned RbufStopLatency = 2;  // stop decision to the first issue it holds
   localparam int unsigned LbufLatency = 2;  // group valid to above window
   localparam int unsigned RcQpLatency = 2;  // QP request to QP
   localparam int unsigned RcStuffLatency = 1;  // group size to stuffing count
@@ -100,16 +102,34 @@ package udc_pkg;
   localparam int unsigned MuxStepLatency = 4;  // lengths to words at the rate buffer
 
   // RATE BUFFER FLIGHT
-  // A group can still write after a stop decision when it is issued in the window that ends a
-  // cycle after the decision. A group that waits behind a carry takes one more cycle and has a
-  // window one cycle longer. A short line-end group holds the next one back a cycle, a full
-  // group GroupPix cycles, and a line has at least MinSliceWidth pixels. A waiting group is a
-  // slice's full first group, because only a slice's last group can carry and be short, so its
-  // window opens with a full gap and holds one short gap at most.
-  localparam int unsigned FlightWindow = 1 + PredEntryLatency + PredLoopCycles + EcLenLatency +
-      EcCarryCycles + MuxStepLatency + 1;
+  // A group can still write after a stop decision when it is issued in the window that ends
+  // RbufStopLatency cycles after the decision. A group that waits behind a carry takes one more
+  // cycle and has a window one cycle longer. A short line-end group holds the next one
+  // back a cycle, a full group GroupPix cycles, and a line has at least MinSliceWidth pixels,
+  // so short gaps are at least FlightFullGaps full gaps apart.
+  localparam int unsigned FlightWindow = RbufStopLatency + CoreInLatency + PredEntryLatency +
+      PredLoopCycles + EcLenLatency + EcCarryCycles + MuxStepLatency + 1;
   localparam int unsigned FlightWaitWindow = FlightWindow + EcCarryCycles;
-  localparam int unsigned FlightIssued = (FlightWaitWindow - 2) / GroupPix + 2;
+  localparam int unsigned FlightFullGaps = MinSliceWidth / GroupPix;
+
+  // Most issues in a window of the given length. The gaps are packed from the shortest
+  // pattern on, a short gap first and then FlightFullGaps full ones.
+  function automatic int unsigned udc_flight_issues(input int unsigned window);
+    int unsigned span;
+    int unsigned gap;
+    int unsigned issues;
+    span   = 1;
+    issues = 1;
+    for (int unsigned step = 0; step < window; step++) begin
+      gap = (step % (FlightFullGaps + 1) == 0) ? 1 : GroupPix;
+      if (span + gap > window) break;
+      span   = span + gap;
+      issues = issues + 1;
+    end
+    return issues;
+  endfunction
+
+  localparam int unsigned FlightIssued = udc_flight_issues(FlightWaitWindow);
 
   // STATUS CODES
   typedef enum logic [3:0] {

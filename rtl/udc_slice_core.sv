@@ -21,6 +21,48 @@ module udc_slice_core
     output udc_gstat_t                   core_stat_group
 );
 
+  // PORT REGISTERS
+  // Every unit reads the group and the sets from these flops, so no path runs from the front
+  // end or the configuration unit into a unit's logic. A set copy loads on its strobe, and the
+  // strobe is delayed with it, so the units still load their own copies in the first cycle the
+  // new set shows here.
+  logic                ife_core_group_valid_q;
+  udc_sgroup_t         ife_core_group_q;
+  udc_cfg_sets_t       cfg_sets_q;
+  logic          [1:0] cfg_sets_load_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ife_core_group_valid_q <= 1'b0;
+    end else if (ife_core_group_valid || ife_core_group_valid_q) begin
+      ife_core_group_valid_q <= ife_core_group_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ife_core_group_valid) begin
+      ife_core_group_q <= ife_core_group;
+    end
+  end
+
+  for (genvar set = 0; set < 2; set++) begin : g_set
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cfg_sets_q[set] <= '0;
+      end else if (cfg_sets_load[set]) begin
+        cfg_sets_q[set] <= cfg_sets[set];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_sets_load_q <= '0;
+    end else if ((cfg_sets_load != '0) || (cfg_sets_load_q != '0)) begin
+      cfg_sets_load_q <= cfg_sets_load;
+    end
+  end
+
   // LINE STORE AND PREDICTOR
   logic                                                          lbuf_pred_above_valid;
   udc_pixel_t    [  AboveWindow-1:0]                             lbuf_pred_above;
@@ -58,9 +100,9 @@ module udc_slice_core
   udc_lbuf u_lbuf (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .cfg_sets             (cfg_sets),
-      .ife_lbuf_group_valid (ife_core_group_valid),
-      .ife_lbuf_group_tag   (ife_core_group.tag),
+      .cfg_sets             (cfg_sets_q),
+      .ife_lbuf_group_valid (ife_core_group_valid_q),
+      .ife_lbuf_group_tag   (ife_core_group_q.tag),
       .lbuf_pred_above_valid(lbuf_pred_above_valid),
       .lbuf_pred_above      (lbuf_pred_above),
       .pred_lbuf_wr_valid   (pred_lbuf_wr_valid),
@@ -73,10 +115,10 @@ module udc_slice_core
   udc_ich u_ich (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .cfg_sets            (cfg_sets),
-      .cfg_sets_load       (cfg_sets_load),
-      .ife_ich_group_valid (ife_core_group_valid),
-      .ife_ich_group       (ife_core_group),
+      .cfg_sets            (cfg_sets_q),
+      .cfg_sets_load       (cfg_sets_load_q),
+      .ife_ich_group_valid (ife_core_group_valid_q),
+      .ife_ich_group       (ife_core_group_q),
       .lbuf_ich_above_valid(lbuf_pred_above_valid),
       .lbuf_ich_above      (lbuf_pred_above),
       .rc_ich_qp_valid     (rc_pred_qp_valid),
@@ -91,10 +133,10 @@ module udc_slice_core
   udc_pred u_pred (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .cfg_sets             (cfg_sets),
-      .cfg_sets_load        (cfg_sets_load),
-      .ife_pred_group_valid (ife_core_group_valid),
-      .ife_pred_group       (ife_core_group),
+      .cfg_sets             (cfg_sets_q),
+      .cfg_sets_load        (cfg_sets_load_q),
+      .ife_pred_group_valid (ife_core_group_valid_q),
+      .ife_pred_group       (ife_core_group_q),
       .lbuf_pred_above_valid(lbuf_pred_above_valid),
       .lbuf_pred_above      (lbuf_pred_above),
       .pred_rc_qp_req_valid (pred_rc_qp_req_valid),
@@ -118,8 +160,8 @@ module udc_slice_core
   udc_rc u_rc (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .cfg_sets            (cfg_sets),
-      .cfg_sets_load       (cfg_sets_load),
+      .cfg_sets            (cfg_sets_q),
+      .cfg_sets_load       (cfg_sets_load_q),
       .pred_rc_qp_req_valid(pred_rc_qp_req_valid),
       .pred_rc_qp_req_tag  (pred_rc_qp_req_tag),
       .pred_rc_qp_req_flat (pred_rc_qp_req_flat),
@@ -136,7 +178,7 @@ module udc_slice_core
   udc_ec u_ec (
       .clk                (clk),
       .rst_n              (rst_n),
-      .cfg_sets           (cfg_sets),
+      .cfg_sets           (cfg_sets_q),
       .pred_ec_group_valid(pred_ec_group_valid),
       .pred_ec_group      (pred_ec_group),
       .rc_ec_stuff_valid  (rc_ec_stuff_valid),
@@ -154,8 +196,8 @@ module udc_slice_core
   udc_smux u_smux (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .cfg_sets            (cfg_sets),
-      .cfg_sets_load       (cfg_sets_load),
+      .cfg_sets            (cfg_sets_q),
+      .cfg_sets_load       (cfg_sets_load_q),
       .ec_smux_count       (ec_smux_count),
       .ec_smux_words       (ec_smux_words),
       .ec_smux_word_last   (ec_smux_word_last),
@@ -169,8 +211,8 @@ module udc_slice_core
   udc_rbuf u_rbuf (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .cfg_sets            (cfg_sets),
-      .cfg_sets_load       (cfg_sets_load),
+      .cfg_sets            (cfg_sets_q),
+      .cfg_sets_load       (cfg_sets_load_q),
       .smux_rbuf_count     (smux_rbuf_count),
       .smux_rbuf_words     (smux_rbuf_words),
       .smux_rbuf_slice_last(smux_rbuf_slice_last),

@@ -39,7 +39,8 @@ module udc_ec_chk
   localparam int unsigned MaxBits = 64;
   localparam int unsigned MaxSharedBits = 128;  // two chroma units in substream 1
   localparam int unsigned MaxWords = 4;
-  localparam int unsigned FlightLenLag = 1 + PredEntryLatency + PredLoopCycles + MuxStepLatency + 1;
+  localparam int unsigned FlightLenLag = RbufStopLatency + CoreInLatency + PredEntryLatency +
+      PredLoopCycles + MuxStepLatency + 1;
   localparam int unsigned FlightCountW = $clog2(FlightWaitWindow + 1);
 
   // RESET SEEN
@@ -163,10 +164,11 @@ module udc_ec_chk
   else $error("too many groups in the entropy coder");
 
   // GROUPS IN FLIGHT AT THE RATE BUFFER
-  // A group counts against a stop decision of cycle t when it is issued by t + 1 and its
-  // request step reaches the stored count after t. The issue lies a fixed time before the loop
-  // exit and the step a fixed time after the lengths, so the count at the exit of the groups
-  // issued at t + 1 is every exit so far less the lengths of FlightLenLag or more cycles ago.
+  // A group counts against a stop decision of cycle t when it is issued by t + RbufStopLatency
+  // and its request step reaches the stored count after t. The issue lies a fixed time before
+  // the loop exit and the step a fixed time after the lengths, so the count at the exit of the
+  // last groups that count is every exit so far less the lengths of FlightLenLag or more
+  // cycles ago.
   // This holds for any coder latency, the wait behind a carry included.
   logic [FlightLenLag-1:0] len_history_q;
   logic [FlightCountW-1:0] flight_q;

@@ -309,10 +309,6 @@ module udc_rbuf_chk
   // cycles carry more loop exits than that. A group that waits behind a carry
   // has a window one cycle longer, and the entropy coder's checker counts the
   // groups in flight from the lengths themselves (flight_a).
-  if (FlightWindow - 1 >= GroupPix * (MinSliceWidth / GroupPix) + 2) begin : gen_two_short_gaps
-    $error("a flight window can hold two short line-end gaps");
-  end
-
   logic [FlightWaitWindow-2:0] exit_history_q;
   logic [    FlightCountW-1:0] exits_in_window;
   logic [    FlightCountW-1:0] exits_in_wait_window;
