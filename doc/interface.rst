@@ -371,7 +371,7 @@ Implementation constants
 =======================  =========  ===========================================
 Constant                 Value      Meaning
 =======================  =========  ===========================================
-``Cpipe``                57         pipeline delay budget used in ``D``
+``Cpipe``                56         pipeline delay budget used in ``D``
 ``Rphys``                32,768     physical rate buffer per slice core, bits
 slice cores              4
 deal buffer              1,024      pixels per column

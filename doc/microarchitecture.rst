@@ -164,7 +164,7 @@ they are to be registered in the rate buffer and the packetizer.
 The set copy loads on the strobe, and the strobe is delayed with it, so every
 unit of the core loads its own per-set registers in the first cycle the new
 set shows on ``cfg_sets_q``. The group register adds ``CoreInLatency`` (1)
-cycle to the output timeline, which is counted in ``Cpipe``. The group register
+cycle to the output timeline, which is counted in the `Timing budget`_. The group register
 and the stop register each add a cycle to the rate buffer's flight window (see
 `Rate buffer`_). The two registered events reach ``IRQ_STATUS`` a cycle later
 than before.

@@ -598,7 +598,7 @@ Value           Rule
 ==============  ===================================================================
 
 ``gap`` is the programmed longest idle time between two input lines, in cycles.
-``Cpipe = 57`` cycles is the fixed pipeline delay of this implementation from
+``Cpipe = 56`` cycles is the fixed pipeline delay of this implementation from
 deal buffer to output port. ``Rphys = 32,768`` bits is the physical rate buffer
 of a slice core. ``Bint = 8 x ceil((m - 1) x chunk_size / m)`` is the
 interleave backlog a column can build while earlier columns of the same line
@@ -691,24 +691,16 @@ reserve is spread over the whole slice. At 6 bpp the narrowest slice of height
 8 that passes is 72 pixels wide, 76, 80 and 88 fail, and every width from 92
 passes.
 
-Code 9 also limits the narrowest slices. In one column of width 16 the
-latency bound leaves at most 31 slots for ``Drb + Xs``, and at 12 bpc no rate
-passes because ``K x rq`` stays below ``X`` (``K = 6``, ``rq = 32`` and
-``X = 198`` at ``bpp16 = 192``). At 10 bpc ``bpp16`` from 121 to 144 fails
-code 9 at this width. The narrowest 4:4:4 or 4:2:2 slice at 12 bpc is 20
-pixels wide.
-
 Code 10 is not raised because no configuration that passes code 9 can reach
 ``lag < 0``. ``lag`` falls as ``Drb + J`` grows, ``Drb + J`` is largest at
 ``gap = 0``, and ``lag`` does not depend on ``slice_height``. At
 ``gap = 0``, over every legal ``slice_width``, column count, ``bpc``, format,
 ``bpp16`` and ``BP_EN``, with slice heights 8, 63 and 64, the smallest
-``lag`` of a configuration that passes codes 1 to 9 is 7,110 bits (two
-columns of width 1,024, 4:2:0 at 12 bpc, ``bpp16 = 192``), and 7,138 bits with
-BP enabled (two columns of width 1,024, 4:4:4 at 12 bpc, ``bpp16 = 192``).
-With one column the smallest values are 7,134 and 7,162 bits (width 1,024 at
-12 bpc, ``bpp16 = 188``, in 4:2:0 and in 4:4:4). The block still derives
-``lag`` for the rate buffer schedule.
+``lag`` of a configuration that passes codes 1 to 9 is 7,098 bits (one
+column of width 1,024, 4:2:0 at 12 bpc, ``bpp16 = 188``, among others), and
+7,126 bits with BP enabled (one column of width 1,024, 4:4:4 at 12 bpc,
+``bpp16 = 188``). The block still derives ``lag`` for the rate buffer
+schedule.
 
 Reference encoder decisions
 ---------------------------

@@ -457,7 +457,7 @@ module udc_cfg_derive
   assign removal_bad = sum_neg || (sum[DelayW-1:0] == '0);
 
   // Codes 8 and 9 in order. Code 10 is never raised, because every configuration that passes
-  // code 9 leaves lag at 7,110 bits or more.
+  // code 9 leaves lag at 7,098 bits or more.
   always_comb begin
     if (work_q.forced_fail) begin
       final_code = StatusForcedSize;

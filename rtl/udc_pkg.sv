@@ -81,7 +81,7 @@ package udc_pkg;
   localparam int unsigned LagW = 17;  // signed
   localparam int unsigned DealLimitW = 10;
   localparam int unsigned GapW = 16;
-  localparam int unsigned PipeCycles = 57;  // Cpipe
+  localparam int unsigned PipeCycles = 56;  // Cpipe
   localparam int unsigned RbufBits = 32768;  // Rphys
   localparam int unsigned DealPixels = 1024;
   localparam int unsigned DealMargin = 8;

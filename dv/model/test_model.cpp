@@ -155,14 +155,14 @@ void test_derived() {
     const bool ok = st == udc::Status::Ok && d.G == 342 && d.chunk_size == 1024 && d.B == 8192 && d.rq == 23 &&
                     d.rr == 326 && d.Ns == 5472 && d.SB == 131072 && d.qp_max == 18 && d.max_se == 43 &&
                     d.X == 174 && d.M == 15 && d.Xs == 8 && d.s_min == 17 && d.dlim == 776 && d.Dmax == 2176 &&
-                    d.Drb == 435 && d.J == 4 && d.K == 419 && d.BS == 9637 && d.D == 2174 && d.Bint == 6144 &&
-                    d.lag == 15634 && d.T[0] == 602 && d.T[14] == 9034;
+                    d.Drb == 436 && d.J == 4 && d.K == 420 && d.BS == 9660 && d.D == 2176 && d.Bint == 6144 &&
+                    d.lag == 15610 && d.T[0] == 603 && d.T[14] == 9056;
     report("derive_L1024_m4_bpc10_bpp8", ok, udc::derived_text(cfg, d));
     const udc::DerivedRegs regs = udc::derived_registers(d);
     report("derive_registers", regs.chunk == (1024u | (342u << 16)) && regs.rate == (23u | (326u << 16)) &&
-                                   regs.delay == (435u | (4u << 10) | (419u << 16)) &&
-                                   regs.mux == (15u | (43u << 8) | (174u << 16)) && regs.latency == 2174 &&
-                                   regs.buffer == 9637 && regs.lag == 15634 && regs.deal == 776 &&
+                                   regs.delay == (436u | (4u << 10) | (420u << 16)) &&
+                                   regs.mux == (15u | (43u << 8) | (174u << 16)) && regs.latency == 2176 &&
+                                   regs.buffer == 9660 && regs.lag == 15610 && regs.deal == 776 &&
                                    regs.slice == 131072);
   }
   {
@@ -170,8 +170,8 @@ void test_derived() {
     udc::Derived d;
     const udc::Status st = udc::derive(cfg, d);
     const bool ok = st == udc::Status::Ok && d.G == 6 && d.chunk_size == 16 && d.rq == 21 && d.rr == 2 &&
-                    d.max_se == 35 && d.X == 150 && d.M == 13 && d.Xs == 8 && d.Drb == 22 && d.J == 1 && d.K == 8 &&
-                    d.BS == 168 && d.D == 158 && d.lag == 31850;
+                    d.max_se == 35 && d.X == 150 && d.M == 13 && d.Xs == 8 && d.Drb == 22 && d.J == 2 && d.K == 8 &&
+                    d.BS == 168 && d.D == 160 && d.lag == 31828;
     report("derive_L16_m1_bpc8_bpp8", ok, udc::derived_text(cfg, d));
     // maxSe has no BP term, so BP_EN leaves every derived value as it is
     cfg.bp_en = true;
@@ -277,9 +277,7 @@ void test_rate_controller() {
     for (int bpc : {8, 12}) {
       udc::Config cfg = base_config(L, 1, 8, 1, bpc, udc::kChroma444, false, 96);
       if (!settle_rate(cfg)) {
-        // code 9 leaves no rate at 12 bits in a 16-pixel slice
-        report("rc_random_L" + std::to_string(L) + "_bpc" + std::to_string(bpc) + "_no_valid_rate",
-               L == 16 && bpc == 12, "no valid rate");
+        report("rc_random_L" + std::to_string(L), false, "no valid rate");
         continue;
       }
       udc::Derived drv;

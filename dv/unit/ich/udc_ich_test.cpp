@@ -60,7 +60,7 @@ std::vector<Scenario> scenarios() {
                   80,
                   kShortRanges});
   list.push_back({"ich_rgb12_l28",
-                  {ich_config(28, 12, false, 8, 2), ich_config(20, 12, true, 8, 2)},
+                  {ich_config(28, 12, false, 8, 2), ich_config(16, 12, true, 8, 2)},
                   {false, false},
                   {0, 1, 0, 1, 0, 1},
                   Qps::Random,

@@ -68,14 +68,14 @@ std::vector<Scenario> scenarios() {
                   80});
   list.push_back({"loop_ycc10_l16",
                   {{0, make_config(16, 10, 160, true, 8, 8), Qps::Model, Content::Natural},
-                   {1, make_config(20, 10, 137, true, 8, 6), Qps::Random, Content::Natural},
+                   {1, make_config(16, 10, 137, true, 8, 6), Qps::Random, Content::Natural},
                    {0, make_config(16, 10, 192, true, 8, 6), Qps::Walk, Content::Edges}},
                   15,
                   80});
-  list.push_back({"loop_rgb12_l20",
-                  {{0, make_config(20, 12, 192, false, 8, 8), Qps::Model, Content::Natural},
-                   {1, make_config(20, 12, 192, false, 8, 6), Qps::Random, Content::Extremes},
-                   {0, make_config(20, 12, 192, false, 8, 6), Qps::Walk, Content::Noise}},
+  list.push_back({"loop_rgb12_l16",
+                  {{0, make_config(16, 12, 192, false, 8, 8), Qps::Model, Content::Natural},
+                   {1, make_config(16, 12, 192, false, 8, 6), Qps::Random, Content::Extremes},
+                   {0, make_config(16, 12, 192, false, 8, 6), Qps::Walk, Content::Noise}},
                   15,
                   80});
   list.push_back({"loop_ycc12_l20",

@@ -50,7 +50,7 @@ std::vector<Scenario> scenarios() {
   list.push_back({"mux_l16",
                   {{0, make_config(16, 8, 137, false, 8, 4), Source::Model, Content::Natural},
                    {1, make_config(16, 10, 192, true, 8, 4), Source::Random, Content::Natural},
-                   {0, make_config(20, 12, 192, false, 8, 4), Source::Model, Content::Noise},
+                   {0, make_config(16, 12, 192, false, 8, 4), Source::Model, Content::Noise},
                    {1, make_config(16, 10, 192, true, 8, 4), Source::Min, Content::Natural},
                    {0, make_config(16, 8, 128, false, 8, 4), Source::Max, Content::Natural}},
                   Link::Ready,
@@ -95,7 +95,7 @@ std::vector<Scenario> scenarios() {
   list.push_back({"mux_sets",
                   {{0, make_config(1024, 10, 100, false, 8, 1), Source::Model, Content::Natural},
                    {1, make_config(100, 8, 128, true, 8, 2), Source::Random, Content::Natural},
-                   {0, make_config(20, 12, 192, false, 8, 2), Source::Min, Content::Natural},
+                   {0, make_config(16, 12, 192, false, 8, 2), Source::Min, Content::Natural},
                    {1, make_config(1024, 8, 137, true, 8, 1), Source::Max, Content::Natural},
                    {0, make_config(20, 8, 128, false, 8, 2), Source::Random, Content::Natural},
                    {1, with_columns(make_config(256, 10, 137, false, 8, 1), 4), Source::Model, Content::Noise},
@@ -145,8 +145,8 @@ std::vector<Scenario> scenarios() {
                   5,
                   50,
                   0});
-  // A set of Drb 42 follows one of Drb 76, so when the older slice's last term falls due,
-  // about 34 terms of the next slice are due already, but not all 128.
+  // A set of Drb 42 follows one of Drb 77, so when the older slice's last term falls due,
+  // about 35 terms of the next slice are due already, but not all 128.
   list.push_back({"mux_drb_drop",
                   {{0, make_config(100, 8, 128, false, 8, 2), Source::Random, Content::Natural},
                    {1, make_config(48, 8, 128, false, 8, 2), Source::Random, Content::Natural}},
@@ -161,7 +161,7 @@ std::vector<Scenario> scenarios() {
                   {{0, make_config(16, 8, 137, false, 8, 64), Source::Random, Content::Natural},
                    {1, make_config(20, 10, 160, true, 8, 64), Source::Random, Content::Natural},
                    {0, make_config(16, 8, 192, false, 8, 64), Source::Max, Content::Natural},
-                   {1, make_config(20, 12, 192, false, 8, 64), Source::Min, Content::Natural},
+                   {1, make_config(16, 12, 192, false, 8, 64), Source::Min, Content::Natural},
                    {0, make_config(24, 10, 128, false, 8, 64), Source::Random, Content::Natural},
                    {1, make_config(16, 10, 160, true, 8, 64), Source::Random, Content::Natural},
                    {0, make_config(20, 8, 137, false, 8, 64), Source::Max, Content::Natural},
