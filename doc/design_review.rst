@@ -374,7 +374,8 @@ the change left wrong.
        cycle ``t`` is in ``count_q`` at ``t + 1``, is taken then, reaches
        the lane register at ``t + 2`` and the port at ``t + 3``.
      - low
-     - The packetizer row reads 3 cycles and the fixed stages 35, which stay
+     - The packetizer row reads 3 cycles. With the slice core's port
+       register the fixed stages are 36, and with both waits 53, which stay
        within ``Cpipe`` (56).
      - ``latency_l16`` and every other latency test, which check the sum at
        the ports
