@@ -567,10 +567,13 @@ window count, the read pointer and both offer registers. Nothing else in the
 rate buffer reads it.
 
 The takes reach the rate buffer a cycle after the packetizer decides them.
-The stop rule reads only the stored bits and the bits written but not yet
-due, which no take changes, so the lag budget and its rule stay as they are.
-The larger ring holds more of a stalled link's backlog out of the SRAM, which
-lengthens the measured stall without ``UNDERFLOW`` by 16 to 19 cycles.
+The stop rule reads the bits in the SRAM and the bits written but not yet due.
+A fetch out of the SRAM waits for room in the ring, which a take opens a cycle
+later than before, so while a backlog drains the SRAM empties a cycle later.
+During a link stall no take is made, and the ring, 24 bytes larger than
+before, keeps 192 more due bits out of the SRAM, which more than covers that
+cycle. The lag budget and its rule stay as they are, and the measured stall
+without ``UNDERFLOW`` grew by 13 to 19 cycles.
 
 The bytes on offer come from a ring of 64 bytes in eight rows of 8. A fetch of
 up to 8 bytes from the SRAM is rotated to its lanes and written at the write

@@ -287,8 +287,8 @@ packet runs exactly like any longer one until it ends, so one stall of 4,000
 cycles shows the first cycle of ``UNDERFLOW``, and shorter stalls step down
 from there to the longest one that leaves it clear. The allowed stall must
 pass every check with ``UNDERFLOW`` clear. After packets 3, 9 and 14 the
-longest stall without ``UNDERFLOW`` was 645 cycles in ``stall_margin``, a
-margin of 54 cycles, and 651 cycles in ``stall_margin_bp``, a margin of 58
+longest stall without ``UNDERFLOW`` was 661 cycles in ``stall_margin``, a
+margin of 70 cycles, and 664 cycles in ``stall_margin_bp``, a margin of 71
 cycles (``make test``).
 
 With two or three columns a column's lag budget also covers the interleave
@@ -308,8 +308,8 @@ Case                 Allowed   Longest      Margin     Quarter-chunk
                      stall     without                 stall
                                UNDERFLOW
 ===================  ========  ===========  =========  ================
-``stall_margin_m2``  2,464     2,534        70         2,656, raised
-``stall_margin_m3``  1,952     2,034        82         2,123, raised
+``stall_margin_m2``  2,464     2,553        89         2,656, raised
+``stall_margin_m3``  1,952     2,051        99         2,123, raised
 ===================  ========  ===========  =========  ================
 
 The figures are cycles from ``make test``, the same after both packets.
