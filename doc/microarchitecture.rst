@@ -147,19 +147,22 @@ Port                       Dir  Driven by                           First flop o
 ``core_stat_group_valid``  out  ``ec_stat_valid`` (``udc_ec``)      ``group_valid_q1`` (``udc_stat``)
 ``core_stat_group``        out  ``ec_stat_group`` (``udc_ec``)      ``group_q1`` (``udc_stat``), loaded
                                                                     on the event valid
-``core_pkt_data`` (a)      out  the store's ``window_q`` through    the packetizer's beat register,
-                                the offer rotate by ``read_ptr_q``  through its lane select
-``core_pkt_count`` (a)     out  ``due_avail_q`` and                 none before the packetizer's fire
-                                ``window_count_q`` through          decision, which reaches its beat,
-                                compares and a mux                  phase and take
-``pkt_core_take`` (a)      in   the packetizer's fire decision,     the rate buffer's due count and
-                                from the counts                     the store's read pointer, through
-                                                                    adders
+``core_pkt_data``          out  ``offer_q`` (``udc_rbuf_store``),   ``lanes_q`` (``udc_pkt``), through
+                                16 bytes                            the take's byte select, the column
+                                                                    select and the header select
+``core_pkt_count``         out  ``offer_count_q`` (``udc_rbuf``)    ``count_q`` (``udc_pkt``), loaded
+                                                                    when it differs
+``pkt_core_take``          in   ``take_q`` (``udc_pkt``)            the due count, window count, read
+                                                                    pointer and offer registers of the
+                                                                    rate buffer, through a decode of
+                                                                    the take and a one-hot select
 =========================  ===  ==================================  ==================================
 
-The rows marked (a) are the column byte stream as it is in this release. Its
-count and take still form a path through both units and the boundary, and
-they are to be registered in the rate buffer and the packetizer.
+Two rows keep more than one level. The offered bytes pass three selects in
+the packetizer before its lane register, and the take is decoded before it
+selects among the values formed for every take from 0 to 8. Both meet their
+unit's margin (`Rate buffer`_, `Packetizer`_), and the wire between the units
+is not timed until the top is laid out.
 
 The set copy loads on the strobe, and the strobe is delayed with it, so every
 unit of the core loads its own per-set registers in the first cycle the new
