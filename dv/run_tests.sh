@@ -8,6 +8,8 @@ KNOWN=${KNOWN_ISSUES:-$ROOT/dv/tests/known_issues.txt}
 JOBS=${JOBS:-$(nproc)}
 SEED=${SEED:-1}
 TEST_TIMEOUT=${TEST_TIMEOUT:-1500}
+INIT_STATE=${INIT_STATE:-2}
+[[ $INIT_STATE =~ ^[012]$ ]] || { echo "test: INIT_STATE must be 0, 1 or 2" >&2; exit 2; }
 
 usage() {
   echo "usage: run_tests.sh [--only TEST]... [--rtl DIR] | --key" >&2
@@ -365,20 +367,30 @@ if [[ ${#ordered[@]} -gt 0 ]]; then
 
   # RUNS
   echo "test: running ${#ordered[@]} tests on $JOBS jobs"
+  # INITIAL STATE
+  # Flops and RAM words start random (INIT_STATE=2), at zeros (0) or at ones (1). A case
+  # named NAME_zeros or NAME_ones runs case NAME from that state, so a difference
+  # between the runs shows state that is read before it is written.
   run_one() {
     local name=$1
     local out=$TB/out/$name
     local start=$SECONDS
+    local case_name=$name
+    local state=$INIT_STATE
+    case $name in
+      *_zeros) case_name=${name%_zeros} state=0 ;;
+      *_ones) case_name=${name%_ones} state=1 ;;
+    esac
     mkdir -p "$out"
-    timeout "$TEST_TIMEOUT" "$TB/obj/udc_tb" --case "$CASES/$name.case" --corpus "$CASES/corpus.txt" \
-      --frames "$TB/frames" --out "$out" --seed "$SEED" +verilator+rand+reset+2 "+verilator+seed+$SEED" \
+    timeout "$TEST_TIMEOUT" "$TB/obj/udc_tb" --case "$CASES/$case_name.case" --corpus "$CASES/corpus.txt" \
+      --frames "$TB/frames" --out "$out" --seed "$SEED" "+verilator+rand+reset+$state" "+verilator+seed+$SEED" \
       >"$TB/logs/$name.log" 2>&1
     echo $? >"$TB/logs/$name.rc"
     echo $((SECONDS - start)) >"$TB/logs/$name.time"
     cpu_seconds >"$TB/logs/$name.cpu"
   }
   export -f run_one cpu_seconds
-  export TB CASES SEED TEST_TIMEOUT
+  export TB CASES SEED TEST_TIMEOUT INIT_STATE
   run_start=$SECONDS
   printf '%s\n' "${ordered[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_one {}'
   echo "test: runs took $((SECONDS - run_start)) s"

@@ -65,7 +65,13 @@ Env::Env(const std::vector<std::string>& plusargs, unsigned seed) : ctx_(new Ver
   ctx_->commandArgs(static_cast<int>(argv.size()), argv.data());
   ctx_->fatalOnError(false);
   ctx_->errorLimit(1000000);
-  ctx_->randReset(2);
+  // +verilator+rand+reset+0 or +1 starts every flop and RAM word at zeros or ones.
+  int initial_state = 2;
+  const std::string reset_arg = "+verilator+rand+reset+";
+  for (const std::string& arg : plusargs) {
+    if (arg.rfind(reset_arg, 0) == 0) initial_state = std::stoi(arg.substr(reset_arg.size()));
+  }
+  ctx_->randReset(initial_state);
   ctx_->randSeed(static_cast<int>(seed % 1000000 + 1));
   top_.reset(new Vudc_tb_top(ctx_.get()));
   // Reset is low from the first evaluation, whose initial edges apply the
