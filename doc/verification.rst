@@ -76,6 +76,15 @@ missed target fails the test. The design is built
 with its bound checkers, assertions on and a random initial state. An
 assertion failure fails its test.
 
+The initial state is chosen per run. By default every flop and every word of
+the RAM wrappers' flop models starts random (``+verilator+rand+reset+2``
+with the run's seed). ``INIT_STATE=0`` or ``INIT_STATE=1`` starts them all at
+zeros or at ones, and a case named ``NAME_zeros`` or ``NAME_ones`` runs case
+``NAME`` from that state. A run that differs between the three states reads
+state before it is written. ``make test`` runs ``reset_first_cycle``,
+``random_1`` and ``slice_first_groups`` from both fixed states, which adds
+about 50 CPU seconds.
+
 Tests are the case files in ``dv/tests/cases`` plus random seeds and the
 unit tests. ``make test`` runs 67 cases, the model self-test and 49 unit
 scenarios (8 of ``unit/rc``, 13 of ``unit/loop``, 12 of ``unit/smux``, 7 of
@@ -1291,14 +1300,63 @@ driven X. The testbench then:
   every output beat with the model (the bytes within ``tkeep``, ``tkeep``,
   ``tlast`` and ``tuser``).
 
-On the RTL of this release the netlist has 931,590 cells, with the slice
-core mapped once and instantiated four times, so Icarus reads 37 macro
-instantiations. Icarus compiled it in 147 s with a peak of 8.4 GB, and the
-938 cycles ran in 644 s with 3.5 GB, on a shared eight-core machine under
-load. Every beat matched and no
-control output was X or Z, as the README's results table gives. The
+The netlist of the RTL before the history's lookup decode change had 931,590
+cells, with the slice core mapped once and instantiated four times, so Icarus
+reads 37 macro instantiations. Icarus compiled it in 147 s with a peak of
+8.4 GB, and the 938 cycles ran in 644 s with 3.5 GB, on a shared eight-core
+machine under load. Every beat matched and no control output was X or Z. The
 testbench fails on one changed expected byte, and on a stub netlist whose
-``pslverr`` comes from a flop without reset.
+``pslverr`` comes from a flop without reset. The netlist of this release
+fails, as described below.
+
+Unknown values at gate level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gates/rtl_run.sh`` runs the same testbench, stimulus and macro models on
+the RTL from X. Yosys writes the elaborated RTL as plain Verilog for Icarus,
+with every enable as a mux and the small memories as flops. Each unit named in
+``GATES_UNITS`` is replaced by the netlist that ``make synth TOP=<unit>``
+left, which shows whose gates make an unknown value. We ran:
+
+=================================================  ==============================
+Run                                                Result
+=================================================  ==============================
+RTL alone, muxes that merge equal inputs           PASS, 200 of 200 beats
+RTL alone, every mux as AND-OR (by hand)           PASS, 200 of 200 beats
+netlists of ``udc_ich`` (flat) or of its four      PASS
+parts
+netlists of ``udc_lbuf``, ``udc_pred_front``,      PASS
+``udc_pred_loop`` and ``udc_pred_bp``
+netlists of ``udc_ife``, ``udc_rc``, ``udc_rbuf``  PASS
+netlist of ``udc_pred`` (front, BP and loop        FAIL, 8 of 200 beats, ``irq``
+flattened together)                                X from cycle 534
+=================================================  ==============================
+
+In the failing run the first control value to turn unknown is the BP
+decision (``bp_front_dec.use_bp``) of core 0 at cycle 525, 17 cycles after
+the first input beat. It comes from the MAP cost estimate of component 2
+(``map_largest_q4``, then ``map_bits_q5``) of the first groups of the first
+line after reset. On a first line the estimate takes the left neighbour, but
+the compares that choose the predictor also read the line above
+(``window_q3``). That window comes from line store queue words that nothing
+has written since reset. In the RTL ``first_line_q1`` forces the choice, so
+the value read never matters, and the runs from all zeros, all ones and a
+random state agree. In the flattened netlist the mapped logic of that choice
+does not mask the unknown window (the gates themselves were not traced). The
+unknown decision then reaches the front end's
+left select, the loop's residuals and lengths, the rate controller, the
+entropy coder's lengths and the status outputs. This is X pessimism on a
+masked read, not a functional fault, so the RTL is unchanged. A copy of the
+RTL in which ``b`` and ``corner`` take the left neighbour on a first line
+removes the unknown value in the same run (200 of 200 beats, no X in 938
+cycles). The top's netlist has not been run with that change, and its first
+unknown control value was reported in the line store rather than in the BP
+decision, so the two failures are taken to be one only until that run.
+
+The BP history (``hist_q``) is also read left of the line start for vectors
+that are not allowed, and the largest differences of those vectors ride
+along in the candidates (``cand_q3``) without a mask. That value is never
+used either, and it did not reach a control output in these runs.
 
 One frame is run. Backpressure, framing errors, resets under traffic, other
 formats and timing (no SDF) are not simulated at gate level.
