@@ -358,8 +358,13 @@ module udc_lbuf_lane
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (queue_push || (queue_pop != '0) || snoop_tail) begin
+  // The queue is reset because the window of a slice's first line reads entries that no fetch
+  // has written. The predictor ignores them there, but unwritten flops would carry unknown
+  // values into its arithmetic in a netlist started from X.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_q <= '0;
+    end else if (queue_push || (queue_pop != '0) || snoop_tail) begin
       for (int e = 0; e < QueueDepth; e++) begin
         if (queue_push && (QueueCountW'(e) == queue_count_q - queue_pop)) begin
           queue_q[e] <= queue_push_data;
