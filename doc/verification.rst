@@ -1301,14 +1301,14 @@ driven X. The testbench then:
   every output beat with the model (the bytes within ``tkeep``, ``tkeep``,
   ``tlast`` and ``tuser``).
 
-The netlist of the RTL before the history's lookup decode change had 931,590
-cells, with the slice core mapped once and instantiated four times, so Icarus
-reads 37 macro instantiations. Icarus compiled it in 147 s with a peak of
-8.4 GB, and the 938 cycles ran in 644 s with 3.5 GB, on a shared eight-core
-machine under load. Every beat matched and no control output was X or Z. The
-testbench fails on one changed expected byte, and on a stub netlist whose
-``pslverr`` comes from a flop without reset. The netlist of this release
-fails, as described below.
+The netlist of this release (63cf05b) has 973,604 cells, with the slice core
+mapped once and instantiated four times, so Icarus reads 37 macro
+instantiations. Icarus compiled it in 83 s with a peak of 8.8 GB, and the 940
+cycles ran in 387 s with 3.7 GB, on a shared eight-core machine. Every beat
+matched and no control output was X or Z. The testbench fails on one changed
+expected byte, and on a stub netlist whose ``pslverr`` comes from a flop
+without reset. The netlist before the line store's queue reset failed, as
+described below.
 
 Unknown values at gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1346,13 +1346,20 @@ random state agree. In the flattened netlist the mapped logic of that choice
 does not mask the unknown window (the gates themselves were not traced). The
 unknown decision then reaches the front end's
 left select, the loop's residuals and lengths, the rate controller, the
-entropy coder's lengths and the status outputs. This is X pessimism on a
-masked read, not a functional fault, so the RTL is unchanged. A copy of the
-RTL in which ``b`` and ``corner`` take the left neighbour on a first line
-removes the unknown value in the same run (200 of 200 beats, no X in 938
-cycles). The top's netlist has not been run with that change, and its first
-unknown control value was reported in the line store rather than in the BP
-decision, so the two failures are taken to be one only until that run.
+entropy coder's lengths and the status outputs.
+
+The unknown value is held in ``queue_q`` of each line store lane
+(``udc_lbuf_lane``), the queue of above-line words that the window is picked
+from. A slice's first line fetches nothing, so after reset its window reads
+entries that no fetch has written. The queue is now reset. With that reset the
+run with the ``udc_pred`` netlist passes (200 of 200 beats, no X in 940
+cycles), and so does ``make gates`` on the top's netlist. No RTL test fails
+without the reset, because Verilator simulates two states and the predictor
+ignores the window on a first line, so the gate-level check is the test that
+covers it. A copy of the RTL in which the BP estimate's ``b`` and ``corner``
+take the left neighbour on a first line also removed the unknown value in the
+``udc_pred`` run, and was not taken, because the reset at the source covers
+every reader of the window.
 
 The BP history (``hist_q``) is also read left of the line start for vectors
 that are not allowed, and the largest differences of those vectors ride
