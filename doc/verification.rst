@@ -86,9 +86,9 @@ state before it is written. ``make test`` runs ``reset_first_cycle``,
 about 50 CPU seconds.
 
 Tests are the case files in ``dv/tests/cases`` plus random seeds and the
-unit tests. ``make test`` runs 67 cases, the model self-test and 49 unit
+unit tests. ``make test`` runs 111 cases, the model self-test and 49 unit
 scenarios (8 of ``unit/rc``, 13 of ``unit/loop``, 12 of ``unit/smux``, 7 of
-``unit/ich`` and 9 of ``unit/bp``), 117 tests in all. ``random_1`` to
+``unit/ich`` and 9 of ``unit/bp``), 161 tests in all. ``random_1`` to
 ``random_4`` draw 4:4:4, and ``random_formats_1`` to ``random_formats_4``
 also draw 4:2:2 and 4:2:0 and, in 4:4:4, ICH and BP
 each on or off. In both kinds every other 4:4:4 set of a case has ICH and BP
@@ -586,7 +586,9 @@ little next to the builds. That run was on an eight-core machine loaded to an
 average near 40, where the step took 70 minutes, the proofs of m12, m50 and
 m60 ran past their limit and m51's took 55 s. The ``.ci/run`` of e7b922e ran
 all 60 rows of the table in 4,369 s on eight jobs: 54 killed, m12, m50, m51
-and m60 proved equivalent, and m02 and m21 waived.
+and m60 proved equivalent, and m02 and m21 waived. The ``.ci/run`` of 63cf05b ran the 59
+rows left after m23's line was removed in 647 s: 53 killed, the same four
+proved equivalent and the same two waived.
 
 History of the table:
 
