@@ -633,6 +633,11 @@ History of the table:
   window parts went into ``udc_ich_pkg.sv``.
 * The store rows (m35, m36, m38, m66 and m67) follow their lines, which moved
   up seven lines when the store took its luma trim from ``udc_ich_pkg.sv``.
+* m23 left the table when the mux's plan replaced its chained run sum with
+  capped run ends, which removed its line. No row was drawn to replace it.
+  The rows of the rate controller's set registers, the line store, the mux
+  and the rate buffer follow their lines, which moved in this release's
+  changes to those units, and m48 names the line store's new window pick.
 
 ==========  ================================================  ==================
 Row         Fault                                             Result
