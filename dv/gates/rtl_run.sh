@@ -74,11 +74,7 @@ PY
 # CELL AND MACRO MODELS
 # As in the netlist run, the cell models lose their specify blocks and timing gates.
 for model in "$platform"/verilog/stdcell/*RVT*.v "$platform/verilog/stdcell/empty.v"; do
-  awk '/Additional timing (wires|gates)/ {skip = 1; next}
-    /^[ \t]*specify/ {skip = 1; next}
-    /^[ \t]*endspecify/ {skip = 0; next}
-    /^[ \t]*wire delayed_/ {next}
-    !skip {gsub(/delayed_/, ""); print}' "$model" >"$out/cells/$(basename "$model")" || fail "cannot copy $model"
+  awk -f "$root/dv/gates/cell_filter.awk" "$model" >"$out/cells/$(basename "$model")" || fail "cannot copy $model"
 done
 sim=()
 for file in "$out/udc_top_mixed.v" "${nets[@]}"; do

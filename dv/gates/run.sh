@@ -37,11 +37,7 @@ mkdir -p "$out/cells"
 sim_cells=()
 for model in "${cell_models[@]}"; do
   copy=$out/cells/$(basename "$model")
-  awk '/Additional timing (wires|gates)/ {skip = 1; next}
-    /^[ \t]*specify/ {skip = 1; next}
-    /^[ \t]*endspecify/ {skip = 0; next}
-    /^[ \t]*wire delayed_/ {next}
-    !skip {gsub(/delayed_/, ""); print}' "$model" >"$copy" || fail "cannot copy $model"
+  awk -f "$root/dv/gates/cell_filter.awk" "$model" >"$copy" || fail "cannot copy $model"
   sim_cells+=("$copy")
 done
 

@@ -26,11 +26,7 @@ models=()
 for model in "$cells"/*RVT*.v "$cells/empty.v"; do
   [[ -f $model ]] || fail "no cell model $model"
   copy=$out/cells/$(basename "$model")
-  awk '/Additional timing (wires|gates)/ {skip = 1; next}
-    /^[ \t]*specify/ {skip = 1; next}
-    /^[ \t]*endspecify/ {skip = 0; next}
-    /^[ \t]*wire delayed_/ {next}
-    !skip {gsub(/delayed_/, ""); print}' "$model" >"$copy" || fail "cannot copy $model"
+  awk -f "$root/dv/gates/cell_filter.awk" "$model" >"$copy" || fail "cannot copy $model"
   models+=("$copy")
 done
 
