@@ -57,10 +57,10 @@ A line is ``pic_width / 4`` beats, the last with ``tlast``. The first beat of a
 frame has ``tuser``. Lines can follow each other with no idle cycle. The input
 is stalled (``s_axis_tready`` low) only in these cases:
 
-* the deal buffer of the column being fed holds its admission limit
-  (``dlim`` pixels not yet issued to the slice core), which happens at full
-  input rate with fewer than four columns and while a slice core is stopped
-  (see `Compressed output`_);
+* the deal buffer of the column being fed holds ``dlim`` or more pixels not
+  yet issued to the slice core (the ``tuser`` beat that starts a frame is not
+  held by this limit), which happens at full input rate with fewer than four
+  columns and while a slice core is stopped (see `Compressed output`_);
 * a start of frame waits for a free active set, for the padding of a broken
   frame or for the hold after a frame whose set has a larger ``D`` (see the
   specification's Latency section);
@@ -274,11 +274,12 @@ table) and then writes 1 to ``COMMIT``. The commit copies every pending register
 into the committed snapshot and starts the derivation on it, and ``CFG_STATE``
 reads busy. The derivation takes ``Tderive`` cycles (see below). It ends valid,
 and the snapshot becomes the ready set that the next start of frame will take,
-or it ends with the first failing status code, and the older ready set, if any,
-stays ready. A commit while a derivation runs discards that derivation, which
-publishes nothing. Pending registers can be written at any time and never touch
-the snapshot or the ready set. The ready set is taken by every later start of
-frame until a newer derivation ends valid, so ``READY`` stays 1 until reset.
+or it ends with the first failing status code of the specification's
+Validation section, and the older ready set, if any, stays ready. A commit
+while a derivation runs discards that derivation, which publishes nothing.
+Pending registers can be written at any time and never touch the snapshot or
+the ready set. The ready set is taken by every later start of frame until a
+newer derivation ends valid, so ``READY`` stays 1 until reset.
 
 A start of frame takes the ready set into one of two active sets, and the set
 stays with its frame until the frame's last packet has been sent. A frame is
