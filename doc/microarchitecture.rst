@@ -27,11 +27,12 @@ reconstruction loop (``udc_pred_loop``). The history is built from four parts
 
 The reset synchronizer (``udc_rst_sync``) releases ``rst_n`` through two
 flops, and its last stage drives every asynchronous reset. A second flop with
-the same input and reset (``rst_ife_run``) gates ``s_axis_tready``, so the
-input is not ready during reset and is ready in the first cycle after the
-release. It is a separate flop because the reset tree is unbuffered before
-placement, and a data pin on it would be timed through a net of about 34,000
-loads.
+the same reset (``rst_ife_run``) is set once by the first stage and gates
+``s_axis_tready``, so the input is not ready during reset and is ready in the
+first cycle after the release. It is a separate flop because the reset tree is
+unbuffered before placement, and a data pin on it would be timed through a net
+of about 34,000 loads. It is set rather than shifted because synthesis would
+merge it with the last stage.
 
 Configuration sets
 ------------------
@@ -46,11 +47,12 @@ under a frame.
 A set is quasi-static. The line store, the history, the rate controller, the
 multiplexer, the rate buffer and the packetizer register what they derive from
 a set, one copy per set, instead of decoding ``cfg_sets`` in their datapath.
-The predictor's front end does this for its flatness thresholds only. Block
-prediction, the entropy coder, the rest of the predictor's front end and the
-input front end read the set of the group or frame in hand from ``cfg_sets``
-directly. Inside a slice core these units read the core's own registered copy
-of ``cfg_sets`` (see `Slice core ports`_). A slice core reads a new set no
+The predictor's front end does this for its flatness thresholds and 4:4:4 flag
+only, and each deal buffer copies the line geometry of a set when a frame is
+bound to it. Block prediction, the entropy coder and the rest of both front
+ends read the set of the group or frame in hand from ``cfg_sets`` directly.
+Inside a slice core these units read the core's own registered copy of
+``cfg_sets`` (see `Slice core ports`_). A slice core reads a new set no
 earlier than 4 cycles after it shows on ``cfg_sets``, which leaves room for
 those registers. The front end issues the first group of a frame no earlier
 than 5 cycles after ``ife_cfg_start`` (2 cycles of input register and colour
@@ -182,8 +184,8 @@ Line store
 it presents ``lbuf_pred_above``, the seven reconstructed pixels of the line
 above at positions ``i - 2`` to ``i + 4`` clamped to the line, with
 ``lbuf_pred_above_valid``. On a first line the window is don't-care, and on the
-first groups after reset it is taken from queue words that were never written,
-which are unknown in a simulation started from X. pred writes
+first groups after reset it is taken from queue words that no fetch has
+written, which reset clears to zero. pred writes
 back every group's reconstruction with ``pred_lbuf_wr_valid``,
 ``pred_lbuf_wr_tag`` and ``pred_lbuf_wr_pix``, no earlier than the loop exit and
 no later than ``L - 8`` cycles after the group was issued. Real pixels only are
@@ -250,8 +252,8 @@ Only the load enable is placed between ``cfg_sets`` and ``raw_q``, because
 Each later stage loads on the strobe delayed in a flop. The derived values
 are therefore current ``SetLoadCycles`` (3) cycles after the strobe, which is
 the first cycle in which a request of the set may come, ``CfgSettleCycles``
-after udc_cfg writes it. The controller has no spare cycle left within that
-bound. The checker asserts that no request comes within ``SetLoadCycles``
+after the slice core's copy of the set is written. The controller has no
+spare cycle left within that bound. The checker asserts that no request comes within ``SetLoadCycles``
 cycles of its set's strobe, beside the settle bound itself.
 
 Reconstruction loop
@@ -278,10 +280,11 @@ Block prediction
 front end the decision for each group ``BpDecLatency`` (1) cycle after the
 group, from a register. It keeps 35 source pixels of the line in flops (the
 group and the 32 before it). Over the three cycles after group ``n - 2``
-arrives it compares one pixel per cycle with the source history for ten
-vectors at a time. Each vector's SAD is summed with carry-save adders. Its
-nine differences, each a ones' complement and a sign so that
-``D = ones + sign`` needs no incrementer, are registered beside the SAD,
+arrives it pushes one of its pixels per cycle into the source history and
+compares the whole group with that history for ten vectors at a time. Each
+vector's SAD is summed with carry-save adders. Its nine differences, each a
+ones' complement and a sign so that ``D = ones + sign`` needs no incrementer,
+are registered beside the SAD,
 and the largest difference of each component is taken in the next cycle, in
 front of the running minimum. Taken beside the adders, the compares loaded the
 SAD path past its target. The running minimum keeps two candidates ordered by
@@ -375,7 +378,7 @@ The comparators dominate the unit, so they are divided between the match and
 window parts by entry. The window part decodes the lookup order itself from the
 group port and the match's stage registers, which costs a few gates and keeps
 the signals between the two registered. Both parts decode it with the same
-function (``lookup_decode`` in ``udc_ich_pkg.sv``), so they write the same
+function (``lookup_decode`` in ``udc_ich_pkg``), so they write the same
 result slot. ``make synth`` gives 26,030 cells for the match part, 19,451 for
 the window part and 6,466 for the select, so each part is small enough to be
 laid out at full size. The select and the store have layouts of earlier RTL,
@@ -424,7 +427,7 @@ group port and the others from the stage registers:
 - ``wide`` and the enable come from per-set registers instead of ``cfg_sets``,
   because a set settles ``CfgSettleCycles`` before its first group. The
   registers of set ``s`` load when ``cfg_sets_load[s]`` is high, in the cycle
-  after udc_cfg writes the set.
+  after the slice core's copy of the set is written.
 - Luma never exceeds ``InSampleW`` bits, so its top bit is cleared where a
   colour enters the unit and synthesis drops it from the history, the queue,
   the comparators and the select. The match and window parts clear it again on
@@ -470,8 +473,9 @@ the open word of each active substream with zeros and starts the next slice on
 a new word. ``ec_smux_word_last[s]`` marks the word holding the last bit of
 the substream in the slice, which is the last word sent for ``s`` in that
 cycle. A slice that ends on a word boundary sends no extra zero word, and a
-cycle never carries words of two slices. The padded word can follow the
-group's lengths by a cycle. It reports ``udc_gstat_t`` to ``udc_stat`` for
+cycle never carries words of two slices. The group's lengths can follow a
+substream's padded word by a cycle, while another substream's last word waits
+in its carry. It reports ``udc_gstat_t`` to ``udc_stat`` for
 every group, with its lengths.
 
 The lengths leave 3 cycles after the loop exit, or 4 when some of the group's
@@ -856,7 +860,8 @@ Unit                Submodules
 ``udc_rc``          ``u_set`` (``udc_rc_set``), one ``u_rate_cur`` per set and
                     ``u_rate_lag`` (``udc_rate_seq``); types in ``udc_rc_pkg``
 ``udc_ec``          one ``u_packer`` (``udc_ec_packer``) per substream
-``udc_smux``        one ``u_fifo`` (``udc_smux_fifo``) per substream
+``udc_smux``        one ``u_fifo`` (``udc_smux_fifo``, with its ``udc_ram_1r1w``)
+                    per substream
 ``udc_rbuf``        ``u_sched`` (``udc_rbuf_sched``, with two ``udc_rate_seq``),
                     ``u_store`` (``udc_rbuf_store``, two RAM banks)
 ==================  ===========================================================
