@@ -171,8 +171,8 @@ the line above at position ``clamp(p, 0, L - 1)``. The line above is the
 previous line of the same slice. On the first line of a slice there is none.
 For subsampled chroma the positions are chroma sample positions, clamped to
 ``[0, L / 2 - 1]``, and the line above of a chroma component is the nearest
-earlier line of the slice that carried that component. A line with no such earlier line is treated as a first
-line for that component.
+earlier line of the slice that carried that component. A line with no such
+earlier line is treated as a first line for that component.
 
 The left neighbour ``a(c)`` of a group is the same for all three pixels:
 
@@ -301,7 +301,8 @@ ones and a ``0``
 
 A BP group then carries its luma prefix as a P-mode group does (``0`` or ``11``
 and unary), where ``10`` is not allowed. ``10 111`` is not allowed when no
-earlier group of the line was coded in BP mode. BP vector values 30 and 31 are reserved.
+earlier group of the line was coded in BP mode. BP vector values 30 and 31 are
+reserved.
 
 P-mode unit
 ~~~~~~~~~~~
@@ -342,9 +343,9 @@ The decoder knows ``stuff(n)`` and skips it.
 
 Order inside a group: substream 0 holds the flatness flag, the mode field (with
 the BP vector of a BP group), the luma prefix, the luma residuals or samples,
-the padding and the stuffing. Each chroma substream holds its unit (prefix and residuals, or
-samples, or ICH index) and padding. In 4:2:0 a group that codes two chroma
-units puts the Cb unit first.
+the padding and the stuffing. Each chroma substream holds its unit (prefix and
+residuals, or samples, or ICH index) and padding. In 4:2:0 a group that codes
+two chroma units puts the Cb unit first.
 
 Rate control
 ------------
@@ -396,7 +397,8 @@ The credit leaves the other two guarantees as they were. The credit shrinks
 ``K`` by ``J`` groups, so ``R(n - K)`` grows, but ``R(n - K) <= cap(n)``
 still follows from ``r(j) >= rq >= Smax(QPmax, j)`` and ``K x rq >= X``, and
 ``J`` is taken only from the slack above the smallest ``K`` that keeps
-``K x rq >= X``. Stuffing is unchanged, so ``C(n) >= R(n - K)`` holds. Because ``K = Drb - M - 1``, slot ``t`` still makes due only
+``K x rq >= X``. Stuffing is unchanged, so ``C(n) >= R(n - K)`` holds.
+Because ``K = Drb - M - 1``, slot ``t`` still makes due only
 ``R(t - Drb) <= C(t - M - 1)``. ``E(n)``, ``maxSe``, ``X`` and ``M`` do not
 depend on ``J``, so the exact slice size, the line chunks and the mux delay
 are unaffected.
@@ -712,8 +714,8 @@ Flatness flag
 ~~~~~~~~~~~~~
 
 The flag is 1 when, for every component the group codes, the largest and the
-smallest coded-space source sample over the group's real pixels (real samples of a chroma
-unit) differ by at most ``flat_threshold << (cbd(c) - 8)``.
+smallest coded-space source sample over the group's real pixels (real samples
+of a chroma unit) differ by at most ``flat_threshold << (cbd(c) - 8)``.
 
 Mode
 ~~~~
