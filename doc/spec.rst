@@ -851,7 +851,7 @@ Quantity        Bits    Range
 ==============  ======  ==============================================
 ``d``, ``D``    13      0 to ``2^cbd(c) - 1``
 ``D + h``       14      0 to ``2^13 - 1 + 2^11``
-``SAD``         17      0 to ``9 x (2^13 - 1)``
+``SAD``         16      0 to ``3 x (2^12 - 1) + 6 x (2^13 - 1)``
 ``z``           4       0 to 14
 ``E``           8       15 to 183, ``Emap`` 15 to 130
 ==============  ======  ==============================================
