@@ -98,7 +98,7 @@ that repeat with a period of 3 to 32 pixels in seven draws of ten, from a
 five-colour frame (``palette``) in one, and from the rest of the corpus in two.
 In ``repeat_lines`` the period changes on every line and in ``repeat_bands``
 every four lines, with a phase that moves on every line. Both mix full-range,
-reduced-range and noisy lines. About a third of the runs start with a copy of their first frame that a
+reduced-range and noisy lines. Three runs in ten start with a copy of their first frame that a
 reset cuts at a drawn line. The tools, their content and the resets draw from
 a generator of their own, so the rest of a seed's draw does not depend on
 them. A random case prints its coded frames with ICH and BP on and the ICH and
@@ -350,7 +350,7 @@ between the frames at the input and, on every core, the first 4:4:4 group
 written 3 cycles after the last subsampled group, one cycle after that
 group's spill word.
 
-``rbuf_smaller_drb`` follows the set with the largest ``Drb`` (693) at once
+``rbuf_smaller_drb`` follows a set of ``Drb`` 694, near the largest, at once
 with sets of smaller ``Drb``: a 1,012- or 852-pixel slice with a line gap
 near 290 cycles in the set and at the input, two columns of 424 with a gap,
 no gap, and slices of 16 and 100 pixels. Every group must meet its ``D``.
@@ -389,20 +389,22 @@ The counter files of the coverage build that ``make test`` uses, run at seed
 Cover point                        ``ec_slice_end_carry``  Other cases run
 =================================  ======================  ====================
 ``deferred_word_c`` (wait)         14, every slice change  0
-``flight_full_c`` (7 in flight)    14                      0
-``flight_near_c`` (6 in flight)    every run               every run
-``wait_window_over_c``             0                       14, in
+``flight_full_c`` (8 in flight)    0                       14, in
                                                            ``rbuf_smaller_drb``
-                                                           (16-pixel slices)
+                                                           (16- and 100-pixel
+                                                           slices)
+``flight_near_c`` (7 in flight)    every run               every run but those
+                                                           of ``random_1``
+``wait_window_over_c``             0                       0
 =================================  ======================  ====================
 
 The other cases are ``rbuf_drb_timeline``, ``rbuf_smaller_drb``,
-``stall_margin``, ``chroma_420`` and ``random_1``. Seven groups in flight, the
-budget's ``FlightIssued``, were reached only in the cycles of a wait, and
-``flight_a`` held. ``wait_window_over_c`` shows that a window of 18 cycles
-without a wait does hold 8 loop exits, so the longer window must not be
-applied to every group. ``wait_slice_first_a`` and ``wait_kept_a`` held in
-every wait.
+``stall_margin``, ``chroma_420`` and ``random_1``. Eight groups in flight, the
+budget's ``FlightIssued``, were reached only outside a wait, in the narrow
+slices of ``rbuf_smaller_drb``, and ``flight_a`` held. ``FlightIssued`` is
+counted over the 20-cycle window of a group that waits, so
+``wait_window_over_c`` can no longer be reached. ``wait_slice_first_a`` and
+``wait_kept_a`` held in every wait.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -570,7 +572,8 @@ in ``smax_row`` of the rate controller's package.
 
 Each target's build must pass its tests with no mutant selected before any row
 runs. The builds, the proofs and the row runs share the job count, which
-follows ``nproc``, and the rows with the longest base runs start first. A
+follows ``nproc``. Rows with a build of their own start first, then the
+others by the base run of their test, longest first. A
 test that hits its wall-clock limit (``TEST_TIMEOUT``, or ``UNIT_TIMEOUT`` per
 unit scenario) is no kill and fails the step. The testbench's cycle watchdog
 is a kill. A top-level run ends 5,000 cycles after its first checker failure,
@@ -1156,7 +1159,12 @@ Results
 ~~~~~~~
 
 The table gives the figures of ``make coverage`` after ``make test`` in the
-``.ci/run`` of e7b922e, with the exclusions applied. The structural tops
+``.ci/run`` of e7b922e, with the exclusions applied. It was not taken again
+for the ``.ci/run`` of 63cf05b, which counted 4,109 of 4,113 lines and 1,154
+of 1,156 branches. The lines and branches it missed are early ``return``
+statements of ``window_start`` and ``pick_pop`` in ``udc_lbuf.sv``, which we
+take for the way Verilator 5.052 counts a function with more than one exit
+(see `Points not reached`_). This was not checked further. The structural tops
 (``udc_ich.sv`` among them) have no points. Of the packages only
 ``udc_ich_pkg.sv`` is counted. Verilator 5.052 wrote no point for the
 functions of ``udc_pkg.sv``, ``udc_rc_pkg.sv`` and ``udc_ram_pkg.sv`` (a
@@ -1384,9 +1392,9 @@ Not run yet
   the one under proof (see `Formal proofs`_).
 * Toggle and expression coverage and the coverage of the checkers are not
   collected.
-* A slice width of 16 cannot be coded in 4:2:0 at any depth or rate, because
-  it fails code 8 (the line budget), so that width is checked in
-  ``cfg_validation`` only.
+* A slice width of 16 cannot be coded in 4:2:0 at any depth or rate. It
+  fails code 8 with two or more columns and code 8 or 9 with one, so that
+  width is checked in ``cfg_validation`` only.
 * The 4:2:2 and 4:2:0 PSNR figures and the 8- and 12-bit 4:4:4 figures are
   printed without a target. ``corpus_depths`` codes the 8- and 12-bit corpus
   with the reset QP table and ``corpus_depths_tables`` with the tables
