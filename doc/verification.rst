@@ -506,7 +506,7 @@ older slice's last term due. The scenario fails unless some slice end finds
 8 or more, and it finds 33 of the next slice's 128. The same count gives 3
 in ``mux_420``, all 272 in ``mux_sets`` and 45 in ``mux_tail_pairs`` in
 ``make test``, and the checker's cover point ``lead_terms_c`` held once in
-each of the first three runs (seed 1).
+each of these four runs (seed 1).
 
 Three scenarios are written for one internal case each. The ports do not
 show the case, so we confirmed the reach once on a copy of ``rtl/`` with a
