@@ -32,7 +32,8 @@ Plan review
        3-cycle slots in the drain, so at L = 1,024 the initial delay made three
        times the buffer due and D passed ``2L + 128``.
      - high
-     - ``Drb`` is in slots everywhere and the latency uses ``3 x (Drb + Xs)``.
+     - ``Drb`` is in slots everywhere and the latency uses
+       ``3 x (Drb + Xs + J)``.
      - ``latency_l1024``, ``latency_l16``
    * - R2
      - A 1,024-pixel slice line is 342 groups (1,026 cycles) but arrives every
@@ -73,7 +74,8 @@ Plan review
      - Power-of-two steps, the line-above and source terms combined before
        the loop, size from a prefix rule, the loop synthesized alone first.
      - ``make synth TOP=udc_pred_loop`` (+578 ps), slow corner, no wire
-       delay; the slice core figure is in the README
+       delay. ``make synth TOP=udc_slice_core`` gives +214 ps, short of
+       the 282 ps margin, on the BP search and not on the loop.
    * - R7
      - With fewer than four columns the deal buffer filled to its physical
        size and pixels waited longer than the latency limit.
@@ -115,9 +117,11 @@ Plan review
      - A write after a valid commit, or during derivation, could change the
        set a start of frame takes.
      - high
-     - A commit copies the pending registers into a snapshot; derivation and
-       status refer to the snapshot only; the race table of the interface.
-     - ``reg_races``
+     - A commit copies the pending registers into a snapshot, and derivation
+       and status refer to the snapshot only. The interface note lists the
+       outcome of every race (section Requests that meet in one cycle).
+     - ``reg_races``, ``apb_writes_mid_frame`` (writes without a commit
+       during a frame leave it and the next frames on the ready set)
 
 Second review of the plan
 -------------------------
@@ -153,7 +157,8 @@ Second review of the plan
      - 4:2:0 carries the line's chroma in substream 1 with a 10-bit minimum
        unit, and substream 2 is unused.
      - ``chroma_420``, ``corpus_subsampled``, ``latency_sweep_420`` (one D
-       and one timeline), ``random_formats_1`` to ``random_formats_4``
+       and one timeline), ``random_formats_4`` (the only 4:2:0 set drawn
+       by the random cases, L = 36)
    * - S4
      - Blanking between lines stops the drain, so a bit could wait through
        two gaps and miss its deadline.
@@ -218,8 +223,11 @@ are what was shown. The decision itself held in every case.
        could disagree.
      - medium
      - ``on`` follows the decision, whatever mode the group is coded in.
-     - ``unit/loop`` (``loop_bp``), ``latency_sweep_mode``, every test's
-       comparison of the model's bytes with the design's
+     - ``unit/loop`` (``loop_bp`` compares the mode and repeat code of
+       every group with the model, decisions below ``QPbp`` included).
+       ``latency_sweep_mode`` codes BP groups, and every test prints where
+       the design's bytes differ from the model's, but neither fails on
+       this fault because both streams decode.
    * - L3
      - The smallest lag budget given for code 10, 7,096 bits, came from a BP
        set whose ``X`` no longer grows with BP. A sweep of every legal
@@ -294,7 +302,8 @@ for every BP unit. The rows below are what was shown.
      - low
      - None. The margin keeps an exact vector in use where MAP's quantized
        residuals are 0 at a high QP, and the specification states its cost.
-     - ``bp_periodic`` (gain), ``corpus_8bpp`` (no frame below BP off)
+     - ``bp_periodic`` (gain), ``corpus_8bpp`` (no frame more than 0.5 dB
+       below BP off, and the RGB mean not below it)
    * - E4
      - The group syntax said ``10 111`` is not allowed when no earlier group
        "used BP", while the decision's "uses BP" includes groups chosen below
@@ -305,8 +314,9 @@ for every BP unit. The rows below are what was shown.
      - low
      - The syntax names the last group of the line coded in BP mode, and
        the size-prediction rule reads "``ps(c)`` becomes its ``rsize``".
-     - every test's comparison of the model's bytes with the design's, and
-       the model self-test (``decode_rejects_bp_repeat_after_gated``,
+     - the model decoder, which reads the design's bytes in every test and
+       rejects such a ``10 111``, ``unit/loop`` (``loop_bp``), and the
+       model self-test (``decode_rejects_bp_repeat_after_gated``,
        ``decode_rejects_bp_repeat_line_start``). It rewrites the ``10 110``
        of a line's first BP group to ``10 111`` and expects the decoder to
        reject it, once after groups chosen for BP at QP 5 and coded with
@@ -470,7 +480,9 @@ specification. Each changed the specification as stated.
      - medium
      - Fullness is ``C(n) - R(n - K)`` and starts at 0; the guard holds the
        first groups to the rate.
-     - ``corpus_8bpp`` (PSNR), ``unit/rc``
+     - ``unit/rc`` (QP and stuffing of every group against the model),
+       ``corpus_8bpp`` (PSNR, printed against a 40 dB target that fails no
+       test)
    * - B6
      - The lag budget assumed a quarter chunk of interleave backlog per
        earlier column; with m = 2 and 3 the real backlog is larger, so
@@ -491,8 +503,8 @@ specification. Each changed the specification as stated.
        ``cap(n) = min(R(n) + J x rq, E(n))``, taken from the slack above the
        smallest valid ``K`` so that ``D`` and ``lag`` keep their values and
        no configuration stops validating; ``J`` is in the header.
-     - ``corpus_8bpp`` (PSNR), ``cfg_derive_sweep``, ``unit/rc``, every
-       latency test
+     - ``cfg_derive_sweep``, ``unit/rc``, every latency test,
+       ``corpus_8bpp`` (PSNR, printed only)
    * - B8
      - After a set change to a much smaller lag budget, the rate buffer's
        stop compared the previous frame's interleave backlog with the new
