@@ -62,9 +62,10 @@ model decoding of the design's bits. A case can require modes (``modes=`` on a
 point or ``expect modes=``), and a run that decodes no group of a required mode
 fails, because it did not exercise what it was written for.
 
-The design's bytes are also compared with the model encoder's. The testbench
-measures input stall cycles, the cycle of every output beat, every group's
-departure against its deadline ``D`` and the PSNR of the model's decoding
+The design's bytes must equal the model encoder's, byte for byte, and the
+first difference fails the test with its picture line, column and byte. The
+testbench measures input stall cycles, the cycle of every output beat, every
+group's departure against its deadline ``D`` and the PSNR of the model's decoding
 against the source (ffmpeg's psnr filter). For a set with BP enabled in 4:4:4
 it also prints the number of BP groups, how many of them lie among the groups
 with a full search window (``k >= 13``, where group ``n - 2`` allows all 30

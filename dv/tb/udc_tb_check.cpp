@@ -529,7 +529,7 @@ void check_output(const std::vector<ExpectedFrame>& expected, const std::vector<
       }
     }
 
-    // bytes against the model encoder
+    // bytes against the model encoder, which the design matches exactly
     const udc::EncodeResult enc = udc::encode(e.cfg, e.picture, opt.impl);
     if (enc.stream == out.bytes) {
       ++rep.model_match;
@@ -544,7 +544,7 @@ void check_output(const std::vector<ExpectedFrame>& expected, const std::vector<
       else
         where = "length " + std::to_string(out.bytes.size()) + ", model " + std::to_string(enc.stream.size());
       if (rep.model_first_diff.empty()) rep.model_first_diff = tag + where;
-      rep.note(tag + "differs from the model encoder at " + where);
+      rep.fail(tag + "differs from the model encoder at " + where);
     }
   }
 }
