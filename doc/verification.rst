@@ -87,9 +87,9 @@ state before it is written. ``make test`` runs ``reset_first_cycle``,
 about 50 CPU seconds.
 
 Tests are the case files in ``dv/tests/cases`` plus random seeds and the
-unit tests. ``make test`` runs 111 cases, the model self-test and 49 unit
+unit tests. ``make test`` runs 116 cases, the model self-test and 49 unit
 scenarios (8 of ``unit/rc``, 13 of ``unit/loop``, 12 of ``unit/smux``, 7 of
-``unit/ich`` and 9 of ``unit/bp``), 161 tests in all. ``random_1`` to
+``unit/ich`` and 9 of ``unit/bp``), 166 tests in all. ``random_1`` to
 ``random_4`` draw 4:4:4, and ``random_formats_1`` to ``random_formats_4``
 also draw 4:2:2 and 4:2:0 and, in 4:4:4, ICH and BP
 each on or off. In both kinds every other 4:4:4 set of a case has ICH and BP
@@ -458,6 +458,17 @@ the first cycle after it ends                  output held by the link,
                                                the first access and start of
                                                frame
 =============================================  =================================
+
+Five cases reach states that the draws do not. ``slice_records_stall`` holds
+the link for 30,000 cycles behind 40 slice rows of 1,024-bit slices, so the
+core stops on its 32 slice records before the lag budget, and expects
+``UNDERFLOW``. ``tables_unordered`` programs thresholds and QP tables out of
+order. ``reset_two_sets`` resets the block while one set's frame waits on a
+slow link and the next frame is coded under the other set.
+``tools_tall_slices`` runs ICH and BP in slices of 61 and 64 lines over two
+and three slice rows with link and source gaps. ``faults_sets_held`` puts
+framing faults into consecutive small frames, one of a single beat, while
+both sets are held and ``D`` rises and falls between them.
 
 The block has one reset, ``rst_n``, so "each reset" is that pin in each
 phase. A start of frame offered in the first cycle after the release is taken
