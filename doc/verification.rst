@@ -460,9 +460,9 @@ the first cycle after it ends                  output held by the link,
 =============================================  =================================
 
 Five cases reach states that the draws do not. ``slice_records_stall`` holds
-the link for 30,000 cycles behind 40 slice rows of 1,024-bit slices, so the
-core stops on its 32 slice records before the lag budget, and expects
-``UNDERFLOW``. ``tables_unordered`` programs thresholds and QP tables out of
+the link for 30,000 cycles behind 40 slice rows of 1,024-bit slices and
+expects ``UNDERFLOW``. By the model's figures the core runs out of its 32
+slice records before the lag budget, which the ports do not show. ``tables_unordered`` programs thresholds and QP tables out of
 order. ``reset_two_sets`` resets the block while one set's frame waits on a
 slow link and the next frame is coded under the other set.
 ``tools_tall_slices`` runs ICH and BP in slices of 61 and 64 lines over two
