@@ -87,9 +87,9 @@ state before it is written. ``make test`` runs ``reset_first_cycle``,
 about 50 CPU seconds.
 
 Tests are the case files in ``dv/tests/cases`` plus random seeds and the
-unit tests. ``make test`` runs 116 cases, the model self-test and 49 unit
+unit tests. ``make test`` runs 118 cases, the model self-test and 49 unit
 scenarios (8 of ``unit/rc``, 13 of ``unit/loop``, 12 of ``unit/smux``, 7 of
-``unit/ich`` and 9 of ``unit/bp``), 166 tests in all. ``random_1`` to
+``unit/ich`` and 9 of ``unit/bp``), 168 tests in all. ``random_1`` to
 ``random_4`` draw 4:4:4, and ``random_formats_1`` to ``random_formats_4``
 also draw 4:2:2 and 4:2:0 and, in 4:4:4, ICH and BP
 each on or off. In both kinds every other 4:4:4 set of a case has ICH and BP
@@ -469,6 +469,15 @@ slow link and the next frame is coded under the other set.
 and three slice rows with link and source gaps. ``faults_sets_held`` puts
 framing faults into consecutive small frames, one of a single beat, while
 both sets are held and ``D`` rises and falls between them.
+
+``frames_sof_one_column`` and ``frames_sof_columns`` send six frames back to
+back with no idle cycle at any start of frame, at one, two and four columns,
+with the latency check on. The beat that starts a frame is taken whatever
+column 0 still holds of the previous frame, so we checked that no group is
+late there. In a run of seed 1 with every group's slack printed, the first
+groups of column 0 after a frame boundary kept at least 38 cycles at one
+column and 51 at two or four, about 8 fewer than the other columns' first
+groups. CI checks only each run's least slack.
 
 The block has one reset, ``rst_n``, so "each reset" is that pin in each
 phase. A start of frame offered in the first cycle after the release is taken
