@@ -52,13 +52,12 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # HOLD REPAIR
-# The rate controller loads 1,515 set-register bits straight from its cfg_sets port. At the
-# unit's layout the port's minimum input delay (5% of the period) is taken from the ideal
-# clock edge while the capturing flops sit about 200 ps down the clock tree, so every one of
-# those bits is a hold path, and repair needs more buffers than the 20% of the block that the
-# resizer allows by default. In the slice core the launching flops share the tree.
-ifeq ($(UDC_TOP),udc_rc)
+# A unit's minimum input delay (5% of the period) is taken from the ideal clock edge, while
+# its capturing flops sit about 200 ps down the clock tree, so every input bit that goes
+# straight into a flop is a hold path at the unit's layout. The rate controller (1,515 set
+# bits) and the loop (1,003 endpoints) need more hold buffers than the 20% of the block that
+# the resizer allows by default. The limit only acts when it is reached, which no other
+# unit's layout did.
 export UDC_HOLD_BUFFER_PERCENT = 45
 export PRE_CTS_TCL = $(UDC_ROOT)/syn/pnr_hold_budget.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(UDC_ROOT)/syn/pnr_hold_budget.tcl
-endif
