@@ -31,13 +31,14 @@ module udc_ich
   logic       [                   1:0][           NumComp-1:0]          match_window_set_wide_q;
   logic                                                                 match_window_valid_q1;
   logic       [                   1:0]                                  match_window_last_pix_q1;
-  logic       [           NumComp-1:0]                                  match_window_wide_q1;
-  udc_pixel_t                                                           match_window_second_q1;
   logic                                                                 match_window_valid_q2;
-  logic                                                                 match_window_first_line_q2;
+  logic                                                                 match_window_above_q;
   logic       [                   1:0]                                  match_window_last_pix_q2;
   logic       [           NumComp-1:0]                                  match_window_wide_q2;
   udc_pixel_t [          GroupPix-1:0]                                  match_window_pix_q2;
+  logic                                                                 match_window_staged_q;
+  udc_pixel_t                                                           match_window_staged_pix_q;
+  logic       [           NumComp-1:0]                                  match_window_staged_wide_q;
 
   // RESULT SLOTS
   logic                                                                 match_select_valid_q3;
@@ -62,13 +63,14 @@ module udc_ich
       .match_window_set_wide_q   (match_window_set_wide_q),
       .match_window_valid_q1     (match_window_valid_q1),
       .match_window_last_pix_q1  (match_window_last_pix_q1),
-      .match_window_wide_q1      (match_window_wide_q1),
-      .match_window_second_q1    (match_window_second_q1),
       .match_window_valid_q2     (match_window_valid_q2),
-      .match_window_first_line_q2(match_window_first_line_q2),
+      .match_window_above_q      (match_window_above_q),
       .match_window_last_pix_q2  (match_window_last_pix_q2),
       .match_window_wide_q2      (match_window_wide_q2),
       .match_window_pix_q2       (match_window_pix_q2),
+      .match_window_staged_q     (match_window_staged_q),
+      .match_window_staged_pix_q (match_window_staged_pix_q),
+      .match_window_staged_wide_q(match_window_staged_wide_q),
       .match_select_valid_q3     (match_select_valid_q3),
       .match_select_enable_q3    (match_select_enable_q3),
       .match_select_last_pix_q3  (match_select_last_pix_q3),
@@ -86,13 +88,14 @@ module udc_ich
       .match_window_set_wide_q   (match_window_set_wide_q),
       .match_window_valid_q1     (match_window_valid_q1),
       .match_window_last_pix_q1  (match_window_last_pix_q1),
-      .match_window_wide_q1      (match_window_wide_q1),
-      .match_window_second_q1    (match_window_second_q1),
       .match_window_valid_q2     (match_window_valid_q2),
-      .match_window_first_line_q2(match_window_first_line_q2),
+      .match_window_above_q      (match_window_above_q),
       .match_window_last_pix_q2  (match_window_last_pix_q2),
       .match_window_wide_q2      (match_window_wide_q2),
       .match_window_pix_q2       (match_window_pix_q2),
+      .match_window_staged_q     (match_window_staged_q),
+      .match_window_staged_pix_q (match_window_staged_pix_q),
+      .match_window_staged_wide_q(match_window_staged_wide_q),
       .window_select_least_q3    (window_select_least_q3),
       .window_select_colour_q3   (window_select_colour_q3)
   );

@@ -16,13 +16,14 @@ module udc_ich_match
     output logic [1:0][NumComp-1:0] match_window_set_wide_q,
     output logic match_window_valid_q1,
     output logic [1:0] match_window_last_pix_q1,
-    output logic [NumComp-1:0] match_window_wide_q1,
-    output udc_pixel_t match_window_second_q1,
     output logic match_window_valid_q2,
-    output logic match_window_first_line_q2,
+    output logic match_window_above_q,
     output logic [1:0] match_window_last_pix_q2,
     output logic [NumComp-1:0] match_window_wide_q2,
     output udc_pixel_t [GroupPix-1:0] match_window_pix_q2,
+    output logic match_window_staged_q,
+    output udc_pixel_t match_window_staged_pix_q,
+    output logic [NumComp-1:0] match_window_staged_wide_q,
     output logic match_select_valid_q3,
     output logic match_select_enable_q3,
     output logic [1:0] match_select_last_pix_q3,
@@ -174,6 +175,76 @@ module udc_ich_match
     end
   end
 
+  // STAGED LOOKUP
+  // Pixels 1 and 2 of a group are looked up from the stage registers, so their pixel and
+  // fields are registered a cycle ahead from what the stages hold then. Only pixel 0 of an
+  // arriving group passes a mux in front of the comparators, and its select is a flop.
+  logic                     next_second;  // pixel 1 of the arriving group
+  logic                     next_third;  // pixel 2 of the group at stage 1
+  logic                     next_above;  // window of the group at stage 1
+  logic                     staged_q;
+  udc_pixel_t               staged_pix_q;
+  logic       [NumComp-1:0] staged_wide_q;
+  logic                     staged_slice_first_q;
+  logic                     above_q;
+  logic                     shared_staged_q;
+  udc_pixel_t               shared_pix_q;
+  logic       [NumComp-1:0] shared_wide_q;
+
+  assign next_second = ife_ich_group_valid && (tag_d1.last_pix != 2'd0);
+  assign next_third  = valid_q1 && (stage_q1.last_pix == 2'd2);
+  assign next_above  = valid_q1 && !stage_q1.first_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_q <= 1'b0;
+    end else if (next_second || next_third || staged_q) begin
+      staged_q <= next_second || next_third;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_wide_q        <= '0;
+      staged_slice_first_q <= 1'b1;
+    end else if (next_second || next_third) begin
+      staged_wide_q        <= next_third ? stage_q1.wide : stage_d1.wide;
+      staged_slice_first_q <= next_third ? stage_q1.slice_first : stage_d1.slice_first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_second || next_third) begin
+      staged_pix_q <= next_third ? pix_q1[GroupPix-1] : pix_d1[1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      above_q <= 1'b0;
+    end else if (next_above || above_q) begin
+      above_q <= next_above;
+    end
+  end
+
+  // The window's shared comparators take pixel 2 of the group at stage 2 while it compares
+  // the line above, whichever pixel the lookup serves.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_staged_q <= 1'b0;
+      shared_wide_q   <= '0;
+    end else if (next_above || next_second || next_third || shared_staged_q) begin
+      shared_staged_q <= next_above || next_second || next_third;
+      shared_wide_q   <= (next_above || next_third) ? stage_q1.wide : stage_d1.wide;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_above || next_second || next_third) begin
+      shared_pix_q <= (next_above || next_third) ? pix_q1[GroupPix-1] : pix_d1[1];
+    end
+  end
+
   // HISTORY LOOKUP
   // The history seen by the lookups of group n is H(n - 4). The store holds back the update
   // of group n - 3 and applies it in the cycle of the last lookup of group n.
@@ -191,25 +262,9 @@ module udc_ich_match
       ife_ich_group_valid, tag_d1.last_pix, valid_q1, stage_q1.last_pix, valid_q2, stage_q2.last_pix
   );
 
-  always_comb begin
-    case (lookup.pixel)
-      2'd2: begin
-        lookup_pix         = pix_q2[GroupPix-1];
-        lookup_wide        = stage_q2.wide;
-        lookup_slice_first = stage_q2.slice_first;
-      end
-      2'd1: begin
-        lookup_pix         = pix_q1[1];
-        lookup_wide        = stage_q1.wide;
-        lookup_slice_first = stage_q1.slice_first;
-      end
-      default: begin
-        lookup_pix         = pix_d1[0];
-        lookup_wide        = stage_d1.wide;
-        lookup_slice_first = stage_d1.slice_first;
-      end
-    endcase
-  end
+  assign lookup_pix = staged_q ? staged_pix_q : pix_d1[0];
+  assign lookup_wide = staged_q ? staged_wide_q : stage_d1.wide;
+  assign lookup_slice_first = staged_q ? staged_slice_first_q : stage_d1.slice_first;
 
   for (genvar k = 0; k < Entries; k++) begin : g_lookup
     assign lookup_least[k] = entry_least(
@@ -260,13 +315,14 @@ module udc_ich_match
   assign match_window_set_wide_q    = set_wide_q;
   assign match_window_valid_q1      = valid_q1;
   assign match_window_last_pix_q1   = stage_q1.last_pix;
-  assign match_window_wide_q1       = stage_q1.wide;
-  assign match_window_second_q1     = pix_q1[1];
   assign match_window_valid_q2      = valid_q2;
-  assign match_window_first_line_q2 = stage_q2.first_line;
+  assign match_window_above_q       = above_q;
   assign match_window_last_pix_q2   = stage_q2.last_pix;
   assign match_window_wide_q2       = stage_q2.wide;
   assign match_window_pix_q2        = pix_q2;
+  assign match_window_staged_q      = shared_staged_q;
+  assign match_window_staged_pix_q  = shared_pix_q;
+  assign match_window_staged_wide_q = shared_wide_q;
   assign match_select_valid_q3      = valid_q3;
   assign match_select_enable_q3     = enable_q3;
   assign match_select_last_pix_q3   = last_pix_q3;
@@ -276,5 +332,9 @@ module udc_ich_match
   // UNUSED INPUTS
   logic unused_inputs;
   assign unused_inputs = ^{cfg_sets, tag_d1};
+
+  // The staged registers stand in for the decoded pixel and the stage 2 line flag.
+  logic unused_fields;
+  assign unused_fields = ^{lookup.pixel, stage_q2.first_line};
 
 endmodule

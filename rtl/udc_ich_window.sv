@@ -12,13 +12,14 @@ module udc_ich_window
     input  logic        [            1:0][    NumComp-1:0]          match_window_set_wide_q,
     input  logic                                                    match_window_valid_q1,
     input  logic        [            1:0]                           match_window_last_pix_q1,
-    input  logic        [    NumComp-1:0]                           match_window_wide_q1,
-    input  udc_pixel_t                                              match_window_second_q1,
     input  logic                                                    match_window_valid_q2,
-    input  logic                                                    match_window_first_line_q2,
+    input  logic                                                    match_window_above_q,
     input  logic        [            1:0]                           match_window_last_pix_q2,
     input  logic        [    NumComp-1:0]                           match_window_wide_q2,
     input  udc_pixel_t  [   GroupPix-1:0]                           match_window_pix_q2,
+    input  logic                                                    match_window_staged_q,
+    input  udc_pixel_t                                              match_window_staged_pix_q,
+    input  logic        [    NumComp-1:0]                           match_window_staged_wide_q,
     output logic        [   GroupPix-1:0][AboveWindow-1:0][QpW-1:0] window_select_least_q3,
     output udc_pixel_t  [AboveWindow-1:0]                           window_select_colour_q3
 );
@@ -40,60 +41,39 @@ module udc_ich_window
   // STAGE REGISTERS OF THE HISTORY COMPARE
   logic                      valid_q1;
   logic       [         1:0] last_pix_q1;
-  logic       [ NumComp-1:0] wide_q1;
   logic                      valid_q2;
-  logic                      first_line_q2;
   logic       [         1:0] last_pix_q2;
   logic       [ NumComp-1:0] wide_q2;
-  udc_pixel_t [GroupPix-1:0] pix_q2;
+  udc_pixel_t [GroupPix-2:0] pix_q2;
 
-  assign valid_q1      = match_window_valid_q1;
-  assign last_pix_q1   = match_window_last_pix_q1;
-  assign wide_q1       = match_window_wide_q1;
-  assign valid_q2      = match_window_valid_q2;
-  assign first_line_q2 = match_window_first_line_q2;
-  assign last_pix_q2   = match_window_last_pix_q2;
-  assign wide_q2       = match_window_wide_q2;
-  assign pix_q2        = match_window_pix_q2;
+  assign valid_q1    = match_window_valid_q1;
+  assign last_pix_q1 = match_window_last_pix_q1;
+  assign valid_q2    = match_window_valid_q2;
+  assign last_pix_q2 = match_window_last_pix_q2;
+  assign wide_q2     = match_window_wide_q2;
+  assign pix_q2      = match_window_pix_q2[GroupPix-2:0];
 
   // HISTORY LOOKUP
   // The same lookup order as the history compare, decoded here from its stage registers.
-  udc_ich_lookup_t               lookup;
-  udc_pixel_t                    lookup_pix;
-  logic            [NumComp-1:0] lookup_wide;
+  udc_ich_lookup_t lookup;
 
   assign lookup = lookup_decode(
       ife_ich_group_valid, ife_ich_group.tag.last_pix, valid_q1, last_pix_q1, valid_q2, last_pix_q2
   );
 
-  always_comb begin
-    case (lookup.pixel)
-      2'd2: begin
-        lookup_pix  = pix_q2[GroupPix-1];
-        lookup_wide = wide_q2;
-      end
-      2'd1: begin
-        lookup_pix  = match_window_second_q1;
-        lookup_wide = wide_q1;
-      end
-      default: begin
-        lookup_pix  = group_first;
-        lookup_wide = match_window_set_wide_q[ife_ich_group.tag.set_id];
-      end
-    endcase
-  end
-
   // SHARED COMPARATORS
   // Off the first line entries 25 to 31 are never indexed, so their comparators take the
-  // window for slot 2 of the group at stage 2, whichever group looks up.
+  // window for slot 2 of the group at stage 2, whichever group looks up. The history compare
+  // registers their pixel a cycle ahead unless it is pixel 0 of the arriving group.
   logic                                  above_compare;
   udc_pixel_t                            shared_pix;
   logic       [    NumComp-1:0]          shared_wide;
   logic       [AboveWindow-1:0][QpW-1:0] shared_least;
 
-  assign above_compare = valid_q2 && !first_line_q2;
-  assign shared_pix    = above_compare ? pix_q2[GroupPix-1] : lookup_pix;
-  assign shared_wide   = above_compare ? wide_q2 : lookup_wide;
+  assign above_compare = match_window_above_q;
+  assign shared_pix = match_window_staged_q ? match_window_staged_pix_q : group_first;
+  assign shared_wide   = match_window_staged_q ? match_window_staged_wide_q :
+      match_window_set_wide_q[ife_ich_group.tag.set_id];
 
   for (genvar d = 0; d < AboveWindow; d++) begin : g_shared
     assign shared_least[d] = entry_least(
@@ -153,11 +133,12 @@ module udc_ich_window
   assign window_select_colour_q3 = top_colour_q;
 
   // UNUSED INPUTS
+  // Pixel 2 at stage 2 reaches the shared comparators through the staged pixel.
   logic unused_inputs;
-  assign unused_inputs = ^{ife_ich_group};
+  assign unused_inputs = ^{ife_ich_group, match_window_pix_q2[GroupPix-1]};
 
   // The checker reads the serve flags from the history compare.
   logic unused_serve;
-  assign unused_serve = ^{lookup.serve_first, lookup.serve_second, lookup.serve_third};
+  assign unused_serve = ^{lookup.serve_first, lookup.serve_second, lookup.serve_third, lookup.pixel};
 
 endmodule

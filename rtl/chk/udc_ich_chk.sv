@@ -22,6 +22,11 @@ module udc_ich_chk
     input logic                                            serve_second,
     input logic                                            serve_third,
     input logic                                            lookup_slice_first,
+    input logic                                            staged_q,
+    input udc_pixel_t                                      staged_pix_q,
+    input logic                                            above_q,
+    input logic                                            shared_staged_q,
+    input udc_pixel_t                                      shared_pix_q,
     input logic                                            valid_q3,
     input udc_pixel_t    [HistoryEntries-1:0]              cand_colour_d4,
     input udc_pixel_t    [HistoryEntries-1:0]              history_colour_q,
@@ -303,6 +308,42 @@ module udc_ich_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) valid_q3 |-> select_ok)
   else $error("select does not see the colours of the lookup");
 
+  // STAGED LOOKUP
+  // The pixel of a lookup from the stage registers is registered a cycle ahead. It is
+  // compared here with the group as it arrived, with the luma top bit dropped.
+  function automatic logic same_trimmed(input udc_pixel_t a, input udc_pixel_t b);
+    return a[0][InSampleW-1:0] == b[0][InSampleW-1:0] && a[NumComp-1:1] == b[NumComp-1:1];
+  endfunction
+
+  logic       above_expect;
+  udc_pixel_t staged_expect;
+  udc_pixel_t shared_expect;
+
+  assign above_expect = issued_q[1] && !group_q[2].tag.first_line;
+  assign staged_expect = serve_third ? group_q[2].pix[GroupPix-1] : group_q[1].pix[1];
+  assign shared_expect = (serve_third || above_expect) ?
+      group_q[2].pix[group_q[2].tag.last_pix] : group_q[1].pix[1];
+
+  staged_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    staged_q == (serve_second || serve_third) &&
+    (!staged_q || same_trimmed(
+      staged_pix_q, staged_expect
+  )))
+  else $error("staged lookup pixel is not the one its stage holds");
+
+  above_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) above_q == above_expect)
+  else $error("window compare flag is not the one its stage holds");
+
+  shared_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    shared_staged_q == (above_expect || serve_second || serve_third) &&
+    (!shared_staged_q || same_trimmed(
+      shared_pix_q, shared_expect
+  )))
+  else $error("staged window pixel is not the one its stage holds");
+
   // CANDIDATE RULE
   // Each pixel takes the lowest index whose colour is within eb(c) on every component.
   udc_sgroup_t                               out_group;
@@ -406,6 +447,11 @@ bind udc_ich udc_ich_chk u_ich_chk (
     .serve_second        (u_match.lookup.serve_second),
     .serve_third         (u_match.lookup.serve_third),
     .lookup_slice_first  (u_match.lookup_slice_first),
+    .staged_q            (u_match.staged_q),
+    .staged_pix_q        (u_match.staged_pix_q),
+    .above_q             (u_match.above_q),
+    .shared_staged_q     (u_match.shared_staged_q),
+    .shared_pix_q        (u_match.shared_pix_q),
     .valid_q3            (match_select_valid_q3),
     .cand_colour_d4      (u_select.cand_colour_d4),
     .history_colour_q    ({store_window_colour_q, store_match_colour_q}),
