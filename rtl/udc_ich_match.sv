@@ -176,9 +176,9 @@ module udc_ich_match
   end
 
   // STAGED LOOKUP
-  // Pixels 1 and 2 of a group are looked up from the stage registers, so their pixel and
-  // fields are registered a cycle ahead from what the stages hold then. Only pixel 0 of an
-  // arriving group passes a mux in front of the comparators, and its select is a flop.
+  // Pixels 1 and 2 of a group come from the stage registers, so they are known a cycle
+  // before their lookup and are registered then. This keeps the lookup decode off the
+  // comparator inputs, which see a two-way mux with a registered select.
   logic                     next_second;  // pixel 1 of the arriving group
   logic                     next_third;  // pixel 2 of the group at stage 1
   logic                     next_above;  // window of the group at stage 1
