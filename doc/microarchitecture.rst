@@ -368,7 +368,7 @@ Signals                    From, to        Contents
 ``store_window_*_q``       store, window   colour and valid of entries 25 to 31
 ``match_store_clear_d``    match, store    clear the history
 ``match_store_apply_d``    match, store    apply the oldest pending reconstruction
-``match_window_*``         match, window   stage 1 and 2 registers, per-set ``wide``
+``match_window_*``         match, window   stage 1 and 2 registers, per-set ``wide``, staged lookup registers
 ``match_select_*_q3``      match, select   valid, enable, ``last_pix``, slots and
                                            copy of entries 0 to 24
 ``window_select_*_q3``     window, select  slots and copy of entries 25 to 31
