@@ -221,6 +221,7 @@ module udc_pred_bp
   // One pixel of the group is pushed per step, so at step s hist_q[e] is the source e + 1 - s
   // places left of the group.
   udc_pixel_t               push_d1;
+  udc_pixel_t [HistPix-1:0] hist_d1;
   udc_pixel_t [HistPix-1:0] hist_q;
 
   always_comb begin
@@ -232,21 +233,57 @@ module udc_pred_bp
     end
   end
 
+  assign hist_d1 = (step_q != '0) ? {hist_q[HistPix-2:0], push_d1} : hist_q;
+
   always_ff @(posedge clk) begin
     if (step_q != '0) begin
-      hist_q <= {hist_q[HistPix-2:0], push_d1};
+      hist_q <= hist_d1;
+    end
+  end
+
+  // VECTOR DIFFERENCES
+  // Slot m takes vector 5 + 3m - s at step s, so that pixel j always compares with
+  // hist_q[4 + 3m - j] and the history needs no select. The differences are formed a cycle
+  // early from the next pix_q1 and hist_q, under the enables of both, so diff_q1 always
+  // matches the two registers. This takes the subtractors off the SAD adder path.
+  udc_pixel_t [   GroupPix-1:0]                            pix_d1;
+  largest_t   [StepVectors-1:0][NumComp-1:0][GroupPix-1:0] diff_d1;
+  largest_t   [StepVectors-1:0][NumComp-1:0][GroupPix-1:0] diff_q1;
+
+  assign pix_d1 = ife_bp_group_valid ? ife_bp_group.pix : pix_q1;
+
+  always_comb begin
+    for (int m = 0; m < StepVectors; m++) begin
+      for (int j = 0; j < GroupPix; j++) begin
+        udc_pixel_t           reference;
+        logic       [LumaW:0] luma_diff;
+        reference = hist_d1[GroupPix*m+BpMinVector+GroupPix-2-j];
+        luma_diff = {1'b0, pix_d1[j][0][LumaW-1:0]} - {1'b0, reference[0][LumaW-1:0]};
+        diff_d1[m][0][j].sign = luma_diff[LumaW];
+        diff_d1[m][0][j].ones = SampleW'(luma_diff[LumaW-1:0] ^ {LumaW{luma_diff[LumaW]}});
+        for (int c = 1; c < NumComp; c++) begin
+          logic [DiffW-1:0] diff;
+          diff = DiffW'(pix_d1[j][c]) - DiffW'(reference[c]);
+          diff_d1[m][c][j].sign = diff[DiffW-1];
+          diff_d1[m][c][j].ones = diff[SampleW-1:0] ^ {SampleW{diff[DiffW-1]}};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ife_bp_group_valid || (step_q != '0)) begin
+      diff_q1 <= diff_d1;
     end
   end
 
   // VECTOR COSTS
-  // Slot m takes vector 5 + 3m - s at step s, so that pixel j always compares with
-  // hist_q[4 + 3m - j] and the history needs no select.
-  logic     [StepVectors-1:0]                            step_allowed_d2;
-  logic     [StepVectors-1:0][   SadW-1:0]               sum_d2;
-  largest_t [StepVectors-1:0][NumComp-1:0][GroupPix-1:0] diff_d2;
-  logic     [StepVectors-1:0]                            step_allowed_q2;
-  logic     [StepVectors-1:0][   SadW-1:0]               sum_q2;
-  largest_t [StepVectors-1:0][NumComp-1:0][GroupPix-1:0] diff_q2;
+  logic     [StepVectors-1:0]              step_allowed_d2;
+  logic     [StepVectors-1:0][   SadW-1:0] sum_d2;
+  largest_t [StepVectors-1:0][NumComp-1:0] largest_d2;
+  logic     [StepVectors-1:0]              step_allowed_q2;
+  logic     [StepVectors-1:0][   SadW-1:0] sum_q2;
+  largest_t [StepVectors-1:0][NumComp-1:0] largest_q2;
 
   always_comb begin
     step_allowed_d2 = '0;
@@ -264,34 +301,23 @@ module udc_pred_bp
       logic [GroupSamples-1:0][SampleW-1:0] ones;
       logic [GroupSamples-1:0]              sign;
       for (int j = 0; j < GroupPix; j++) begin
-        udc_pixel_t           reference;
-        logic       [LumaW:0] luma_diff;
-        reference = hist_q[GroupPix*m+BpMinVector+GroupPix-2-j];
-        luma_diff = {1'b0, pix_q1[j][0][LumaW-1:0]} - {1'b0, reference[0][LumaW-1:0]};
-        sign[NumComp*j] = luma_diff[LumaW];
-        ones[NumComp*j] = SampleW'(luma_diff[LumaW-1:0] ^ {LumaW{luma_diff[LumaW]}});
-        for (int c = 1; c < NumComp; c++) begin
-          logic [DiffW-1:0] diff;
-          diff = DiffW'(pix_q1[j][c]) - DiffW'(reference[c]);
-          sign[NumComp*j+c] = diff[DiffW-1];
-          ones[NumComp*j+c] = diff[SampleW-1:0] ^ {SampleW{diff[DiffW-1]}};
-        end
         for (int c = 0; c < NumComp; c++) begin
-          diff_d2[m][c][j].ones = ones[NumComp*j+c];
-          diff_d2[m][c][j].sign = sign[NumComp*j+c];
+          ones[NumComp*j+c] = diff_q1[m][c][j].ones;
+          sign[NumComp*j+c] = diff_q1[m][c][j].sign;
         end
       end
       sum_d2[m] = abs_sum(ones, sign);
+      for (int c = 0; c < NumComp; c++) begin
+        largest_d2[m][c] = largest_of(diff_q1[m][c]);
+      end
     end
   end
 
-  // The differences are registered and reduced to their largest in the next cycle, which
-  // keeps the compares off the SAD path.
   always_ff @(posedge clk) begin
     if (step_q != '0) begin
       step_allowed_q2 <= step_allowed_d2;
       sum_q2          <= sum_d2;
-      diff_q2         <= diff_d2;
+      largest_q2      <= largest_d2;
     end
   end
 
@@ -314,9 +340,7 @@ module udc_pred_bp
     for (int m = 0; m < StepVectors; m++) begin
       cost_d3[Candidates+m].rank.sad  = sum_q2[m] | {SadW{!step_allowed_q2[m]}};
       cost_d3[Candidates+m].rank.code = '0;
-      for (int c = 0; c < NumComp; c++) begin
-        cost_d3[Candidates+m].largest[c] = largest_of(diff_q2[m][c]);
-      end
+      cost_d3[Candidates+m].largest   = largest_q2[m];
       for (int s = 0; s < GroupPix; s++) begin
         if (min_step_q[s]) begin
           cost_d3[Candidates+m].rank.code = BpVectorW'(GroupPix * m + GroupPix - 1 - s);
