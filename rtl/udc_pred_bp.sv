@@ -372,12 +372,21 @@ module udc_pred_bp
   // MAP COST
   // The window is registered as it arrives and used at the last step, when the left neighbour
   // x(i - 1) is hist_q[2]. For pixel j, b is window entry j + 2 and cc is entry j + 1. x - P is
-  // x - a, x - b or x - b + cc - a, as in the loop, and fits 13 bits and a sign.
-  udc_pixel_t [ GroupPix:0] window_q3;
-  largest_t   [NumComp-1:0] map_largest_d4;
-  largest_t   [NumComp-1:0] map_largest_q4;
-  logic                     any_allowed_q4;
-  logic                     parity_q4;
+  // x - a, x - b or x - b + cc - a, as in the loop, and fits 13 bits and a sign. The residuals
+  // are formed a cycle early from the next values of their registers, under the enables of
+  // all of them, so that only the largest residual is left for the last step.
+  udc_pixel_t [ GroupPix:0]               window_d3;
+  udc_pixel_t [ GroupPix:0]               window_q3;
+  logic                                   first_line_d1;
+  largest_t   [NumComp-1:0][GroupPix-1:0] map_diff_d3;
+  largest_t   [NumComp-1:0][GroupPix-1:0] map_diff_q3;
+  largest_t   [NumComp-1:0]               map_largest_d4;
+  largest_t   [NumComp-1:0]               map_largest_q4;
+  logic                                   any_allowed_q4;
+  logic                                   parity_q4;
+
+  assign window_d3 = lbuf_bp_above_valid ? lbuf_bp_above[GroupPix+1:1] : window_q3;
+  assign first_line_d1 = ife_bp_group_valid ? ife_bp_group.tag.first_line : first_line_q1;
 
   always_ff @(posedge clk) begin
     if (lbuf_bp_above_valid) begin
@@ -387,7 +396,6 @@ module udc_pred_bp
 
   always_comb begin
     for (int c = 0; c < NumComp; c++) begin
-      largest_t [GroupPix-1:0] diff;
       for (int j = 0; j < GroupPix; j++) begin
         logic       [SampleW-1:0] x;
         logic       [SampleW-1:0] a;
@@ -401,10 +409,10 @@ module udc_pred_bp
         logic                     a_lt_b;
         logic                     pick_left;
         logic                     pick_above;
-        x = pix_q1[j][c];
-        a = hist_q[2][c];
-        b = window_q3[j+1][c];
-        corner = window_q3[j][c];
+        x = pix_d1[j][c];
+        a = hist_d1[2][c];
+        b = window_d3[j+1][c];
+        corner = window_d3[j][c];
 
         // x + cc - b - a in carry-save form, the two ones of the negations in spare bits
         grad_first = compress(SadW'(x), SadW'(corner), ~SadW'(b), 1'b1);
@@ -413,7 +421,7 @@ module udc_pred_bp
 
         a_gt_b = a > b;
         a_lt_b = a < b;
-        pick_left = first_line_q1 || ((corner > b) && !a_gt_b) || ((corner < b) && !a_lt_b);
+        pick_left = first_line_d1 || ((corner > b) && !a_gt_b) || ((corner < b) && !a_lt_b);
         pick_above = ((corner > a) && a_gt_b) || ((corner < a) && a_lt_b);
         if (pick_left) begin
           resid = TermW'(x) - TermW'(a);
@@ -422,10 +430,21 @@ module udc_pred_bp
         end else begin
           resid = grad;
         end
-        diff[j].sign = resid[TermW-1];
-        diff[j].ones = resid[SampleW-1:0] ^ {SampleW{resid[TermW-1]}};
+        map_diff_d3[c][j].sign = resid[TermW-1];
+        map_diff_d3[c][j].ones = resid[SampleW-1:0] ^ {SampleW{resid[TermW-1]}};
       end
-      map_largest_d4[c] = largest_of(diff);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ife_bp_group_valid || (step_q != '0) || lbuf_bp_above_valid) begin
+      map_diff_q3 <= map_diff_d3;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumComp; c++) begin
+      map_largest_d4[c] = largest_of(map_diff_q3[c]);
     end
   end
 
