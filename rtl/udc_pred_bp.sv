@@ -98,18 +98,37 @@ module udc_pred_bp
   // z = lead - s + 2 whenever D + h reaches 2^s. A MAP unit takes max(5, m + 3z) and a BP
   // unit, whose prefix is coded against a predicted size of 0, max(5, m + 4z + 1) in luma and
   // max(5, 1 + 4z) in chroma, so block units scale the leading one by 4.
-  function automatic logic [UnitW-1:0] unit_bits(input largest_t largest, input estimate_t est,
-                                                 input logic block);
-    logic [RoundW-1:0] rounded;
-    logic [ UnitW-1:0] scaled;
-    rounded = RoundW'(largest.ones) + est.half + RoundW'(largest.sign);
-    scaled  = '0;
+  function automatic logic [UnitW-1:0] lead_bits(
+      input logic [RoundW-1:0] rounded, input logic [RoundW-1:0] upper,
+      input logic [UnitW-1:0] offset, input logic [UnitW-1:0] floor_bits, input logic block);
+    logic [UnitW-1:0] scaled;
+    scaled = '0;
     for (int k = 0; k < RoundW; k++) begin
       if (rounded[k] && ((rounded >> (k + 1)) == '0)) begin
         scaled = scaled | (block ? UnitW'(4 * k) : UnitW'(3 * k));
       end
     end
-    return ((rounded & est.upper) != '0) ? scaled + est.offset : est.floor_bits;
+    return ((rounded & upper) != '0) ? scaled + offset : floor_bits;
+  endfunction
+
+  function automatic logic [UnitW-1:0] unit_bits(input largest_t largest, input estimate_t est,
+                                                 input logic block);
+    logic [RoundW-1:0] rounded;
+    rounded = RoundW'(largest.ones) + est.half + RoundW'(largest.sign);
+    return lead_bits(rounded, est.upper, est.offset, est.floor_bits, block);
+  endfunction
+
+  // A MAP unit does not pick its largest difference. D + h stays below 2^14 for every shift,
+  // so the OR of the three values of D + h has the leading one and the threshold test of the
+  // largest, and the compares drop out.
+  function automatic logic [UnitW-1:0] map_unit_bits(input largest_t [GroupPix-1:0] diff,
+                                                     input estimate_t est);
+    logic [RoundW-1:0] merged;
+    merged = '0;
+    for (int j = 0; j < GroupPix; j++) begin
+      merged = merged | (RoundW'(diff[j].ones) + est.half + RoundW'(diff[j].sign));
+    end
+    return lead_bits(merged, est.upper, est.offset, est.floor_bits, 1'b0);
   endfunction
 
   function automatic estimate_t estimate_terms(input logic [ShiftW-1:0] shift,
@@ -372,21 +391,12 @@ module udc_pred_bp
   // MAP COST
   // The window is registered as it arrives and used at the last step, when the left neighbour
   // x(i - 1) is hist_q[2]. For pixel j, b is window entry j + 2 and cc is entry j + 1. x - P is
-  // x - a, x - b or x - b + cc - a, as in the loop, and fits 13 bits and a sign. The residuals
-  // are formed a cycle early from the next values of their registers, under the enables of
-  // all of them, so that only the largest residual is left for the last step.
-  udc_pixel_t [ GroupPix:0]               window_d3;
+  // x - a, x - b or x - b + cc - a, as in the loop, and fits 13 bits and a sign.
   udc_pixel_t [ GroupPix:0]               window_q3;
-  logic                                   first_line_d1;
-  largest_t   [NumComp-1:0][GroupPix-1:0] map_diff_d3;
-  largest_t   [NumComp-1:0][GroupPix-1:0] map_diff_q3;
-  largest_t   [NumComp-1:0]               map_largest_d4;
-  largest_t   [NumComp-1:0]               map_largest_q4;
+  largest_t   [NumComp-1:0][GroupPix-1:0] map_diff_d4;
+  largest_t   [NumComp-1:0][GroupPix-1:0] map_diff_q4;
   logic                                   any_allowed_q4;
   logic                                   parity_q4;
-
-  assign window_d3 = lbuf_bp_above_valid ? lbuf_bp_above[GroupPix+1:1] : window_q3;
-  assign first_line_d1 = ife_bp_group_valid ? ife_bp_group.tag.first_line : first_line_q1;
 
   always_ff @(posedge clk) begin
     if (lbuf_bp_above_valid) begin
@@ -409,10 +419,10 @@ module udc_pred_bp
         logic                     a_lt_b;
         logic                     pick_left;
         logic                     pick_above;
-        x = pix_d1[j][c];
-        a = hist_d1[2][c];
-        b = window_d3[j+1][c];
-        corner = window_d3[j][c];
+        x = pix_q1[j][c];
+        a = hist_q[2][c];
+        b = window_q3[j+1][c];
+        corner = window_q3[j][c];
 
         // x + cc - b - a in carry-save form, the two ones of the negations in spare bits
         grad_first = compress(SadW'(x), SadW'(corner), ~SadW'(b), 1'b1);
@@ -421,7 +431,7 @@ module udc_pred_bp
 
         a_gt_b = a > b;
         a_lt_b = a < b;
-        pick_left = first_line_d1 || ((corner > b) && !a_gt_b) || ((corner < b) && !a_lt_b);
+        pick_left = first_line_q1 || ((corner > b) && !a_gt_b) || ((corner < b) && !a_lt_b);
         pick_above = ((corner > a) && a_gt_b) || ((corner < a) && a_lt_b);
         if (pick_left) begin
           resid = TermW'(x) - TermW'(a);
@@ -430,28 +440,16 @@ module udc_pred_bp
         end else begin
           resid = grad;
         end
-        map_diff_d3[c][j].sign = resid[TermW-1];
-        map_diff_d3[c][j].ones = resid[SampleW-1:0] ^ {SampleW{resid[TermW-1]}};
+        map_diff_d4[c][j].sign = resid[TermW-1];
+        map_diff_d4[c][j].ones = resid[SampleW-1:0] ^ {SampleW{resid[TermW-1]}};
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ife_bp_group_valid || (step_q != '0) || lbuf_bp_above_valid) begin
-      map_diff_q3 <= map_diff_d3;
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NumComp; c++) begin
-      map_largest_d4[c] = largest_of(map_diff_q3[c]);
     end
   end
 
   // A group at k = 0 has no allowed vector and never wins.
   always_ff @(posedge clk) begin
     if (step_q[GroupPix-1]) begin
-      map_largest_q4 <= map_largest_d4;
+      map_diff_q4    <= map_diff_d4;
       any_allowed_q4 <= allowed_q1[0];
       parity_q4      <= parity_q1;
     end
@@ -502,9 +500,9 @@ module udc_pred_bp
 
   always_ff @(posedge clk) begin
     if (min_step_q[GroupPix-1]) begin
-      map_bits_q5 <= EstW'(unit_bits(map_largest_q4[0], map_est_q4[0], 1'b0)) +
-          EstW'(unit_bits(map_largest_q4[1], map_est_q4[1], 1'b0)) +
-          EstW'(unit_bits(map_largest_q4[2], map_est_q4[2], 1'b0));
+      map_bits_q5 <= EstW'(map_unit_bits(map_diff_q4[0], map_est_q4[0])) +
+          EstW'(map_unit_bits(map_diff_q4[1], map_est_q4[1])) +
+          EstW'(map_unit_bits(map_diff_q4[2], map_est_q4[2]));
     end
   end
 
