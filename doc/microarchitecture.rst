@@ -281,18 +281,19 @@ front end the decision for each group ``BpDecLatency`` (1) cycle after the
 group, from a register. It keeps 35 source pixels of the line in flops (the
 group and the 32 before it). Over the three cycles after group ``n - 2``
 arrives it pushes one of its pixels per cycle into the source history and
-compares the whole group with that history for ten vectors at a time. Each
-vector's SAD is summed with carry-save adders. Its nine differences, each a
-ones' complement and a sign so that ``D = ones + sign`` needs no incrementer,
-are registered beside the SAD,
-and the largest difference of each component is taken in the next cycle, in
-front of the running minimum. Taken beside the adders, the compares loaded the
-SAD path past its target. The running minimum keeps two candidates ordered by
-SAD and then by vector, and the three largest differences travel with each of
-them.
+compares the whole group with that history for ten vectors at a time. The
+nine differences of each vector, each a ones' complement and a sign so that
+``D = ones + sign`` needs no incrementer, are formed from the next values of
+the group register and the history and registered under the enables of both,
+so the register always holds the differences of the current step. This keeps
+the subtractors off the SAD path. In the next cycle the SAD is summed from
+them with carry-save adders and one carry-propagate adder, and the largest
+difference of each component is taken beside it. The running minimum keeps two
+candidates ordered by SAD and then by vector, and the three largest differences
+travel with each of them.
 
 The MAP residuals of group ``n - 2`` are formed from the window in the last step
-and reduced to their largest difference per component. The QP of group ``n - 2``
+and registered. The QP of group ``n - 2``
 (``rc_bp_qp``, 3 cycles after the group) arrives in that step and is turned into
 the estimate terms of each component: ``h(c)``, a mask of the bits at and above
 ``s(c)``, and a constant. With ``lead`` the leading one of ``D + h(c)``, a MAP
@@ -301,8 +302,12 @@ predicted size of 0, so its prefix grows with its width, and its estimate is
 ``4 lead + m + 8 - 4 s(c)``, plus 1 in luma. A unit whose ``D + h(c)`` has no
 bit at or above ``s(c)`` takes ``max(5, m)``. This needs one adder and a
 priority encoder per unit and no shifter. The adder is 14 bits wide, because
-``D + h(c)`` reaches ``2^13 - 1 + 2^11`` on a 13-bit chroma sample. ``Emap`` is
-registered in the cycle after the last step.
+``D + h(c)`` reaches ``2^13 - 1 + 2^11`` on a 13-bit chroma sample. A MAP unit
+does not take the largest of its three differences. ``D + h(c)`` stays below
+``2^14`` for every shift, so the OR of the three values of ``D + h(c)`` has the
+leading one and the ``s(c)`` test of the largest, and the unit uses three
+adders and an OR in place of the compares. ``Emap`` is registered in the cycle
+after the last step.
 
 In the next cycle both candidates are estimated with 12 mode bits for a new
 vector and with 5 for a running one while their SADs are compared. The run
