@@ -98,18 +98,37 @@ module udc_pred_bp
   // z = lead - s + 2 whenever D + h reaches 2^s. A MAP unit takes max(5, m + 3z) and a BP
   // unit, whose prefix is coded against a predicted size of 0, max(5, m + 4z + 1) in luma and
   // max(5, 1 + 4z) in chroma, so block units scale the leading one by 4.
-  function automatic logic [UnitW-1:0] unit_bits(input largest_t largest, input estimate_t est,
-                                                 input logic block);
-    logic [RoundW-1:0] rounded;
-    logic [ UnitW-1:0] scaled;
-    rounded = RoundW'(largest.ones) + est.half + RoundW'(largest.sign);
-    scaled  = '0;
+  function automatic logic [UnitW-1:0] lead_bits(
+      input logic [RoundW-1:0] rounded, input logic [RoundW-1:0] upper,
+      input logic [UnitW-1:0] offset, input logic [UnitW-1:0] floor_bits, input logic block);
+    logic [UnitW-1:0] scaled;
+    scaled = '0;
     for (int k = 0; k < RoundW; k++) begin
       if (rounded[k] && ((rounded >> (k + 1)) == '0)) begin
         scaled = scaled | (block ? UnitW'(4 * k) : UnitW'(3 * k));
       end
     end
-    return ((rounded & est.upper) != '0) ? scaled + est.offset : est.floor_bits;
+    return ((rounded & upper) != '0) ? scaled + offset : floor_bits;
+  endfunction
+
+  function automatic logic [UnitW-1:0] unit_bits(input largest_t largest, input estimate_t est,
+                                                 input logic block);
+    logic [RoundW-1:0] rounded;
+    rounded = RoundW'(largest.ones) + est.half + RoundW'(largest.sign);
+    return lead_bits(rounded, est.upper, est.offset, est.floor_bits, block);
+  endfunction
+
+  // A MAP unit does not pick its largest difference. D + h stays below 2^14 for every shift,
+  // so the OR of the three values of D + h has the leading one and the threshold test of the
+  // largest, and the compares drop out.
+  function automatic logic [UnitW-1:0] map_unit_bits(input largest_t [GroupPix-1:0] diff,
+                                                     input estimate_t est);
+    logic [RoundW-1:0] merged;
+    merged = '0;
+    for (int j = 0; j < GroupPix; j++) begin
+      merged = merged | (RoundW'(diff[j].ones) + est.half + RoundW'(diff[j].sign));
+    end
+    return lead_bits(merged, est.upper, est.offset, est.floor_bits, 1'b0);
   endfunction
 
   function automatic estimate_t estimate_terms(input logic [ShiftW-1:0] shift,
@@ -221,6 +240,7 @@ module udc_pred_bp
   // One pixel of the group is pushed per step, so at step s hist_q[e] is the source e + 1 - s
   // places left of the group.
   udc_pixel_t               push_d1;
+  udc_pixel_t [HistPix-1:0] hist_d1;
   udc_pixel_t [HistPix-1:0] hist_q;
 
   always_comb begin
@@ -232,21 +252,57 @@ module udc_pred_bp
     end
   end
 
+  assign hist_d1 = (step_q != '0) ? {hist_q[HistPix-2:0], push_d1} : hist_q;
+
   always_ff @(posedge clk) begin
     if (step_q != '0) begin
-      hist_q <= {hist_q[HistPix-2:0], push_d1};
+      hist_q <= hist_d1;
+    end
+  end
+
+  // VECTOR DIFFERENCES
+  // Slot m takes vector 5 + 3m - s at step s, so that pixel j always compares with
+  // hist_q[4 + 3m - j] and the history needs no select. The differences are formed a cycle
+  // early from the next pix_q1 and hist_q, under the enables of both, so diff_q1 always
+  // matches the two registers. This takes the subtractors off the SAD adder path.
+  udc_pixel_t [   GroupPix-1:0]                            pix_d1;
+  largest_t   [StepVectors-1:0][NumComp-1:0][GroupPix-1:0] diff_d1;
+  largest_t   [StepVectors-1:0][NumComp-1:0][GroupPix-1:0] diff_q1;
+
+  assign pix_d1 = ife_bp_group_valid ? ife_bp_group.pix : pix_q1;
+
+  always_comb begin
+    for (int m = 0; m < StepVectors; m++) begin
+      for (int j = 0; j < GroupPix; j++) begin
+        udc_pixel_t           reference;
+        logic       [LumaW:0] luma_diff;
+        reference = hist_d1[GroupPix*m+BpMinVector+GroupPix-2-j];
+        luma_diff = {1'b0, pix_d1[j][0][LumaW-1:0]} - {1'b0, reference[0][LumaW-1:0]};
+        diff_d1[m][0][j].sign = luma_diff[LumaW];
+        diff_d1[m][0][j].ones = SampleW'(luma_diff[LumaW-1:0] ^ {LumaW{luma_diff[LumaW]}});
+        for (int c = 1; c < NumComp; c++) begin
+          logic [DiffW-1:0] diff;
+          diff = DiffW'(pix_d1[j][c]) - DiffW'(reference[c]);
+          diff_d1[m][c][j].sign = diff[DiffW-1];
+          diff_d1[m][c][j].ones = diff[SampleW-1:0] ^ {SampleW{diff[DiffW-1]}};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ife_bp_group_valid || (step_q != '0)) begin
+      diff_q1 <= diff_d1;
     end
   end
 
   // VECTOR COSTS
-  // Slot m takes vector 5 + 3m - s at step s, so that pixel j always compares with
-  // hist_q[4 + 3m - j] and the history needs no select.
-  logic     [StepVectors-1:0]                            step_allowed_d2;
-  logic     [StepVectors-1:0][   SadW-1:0]               sum_d2;
-  largest_t [StepVectors-1:0][NumComp-1:0][GroupPix-1:0] diff_d2;
-  logic     [StepVectors-1:0]                            step_allowed_q2;
-  logic     [StepVectors-1:0][   SadW-1:0]               sum_q2;
-  largest_t [StepVectors-1:0][NumComp-1:0][GroupPix-1:0] diff_q2;
+  logic     [StepVectors-1:0]              step_allowed_d2;
+  logic     [StepVectors-1:0][   SadW-1:0] sum_d2;
+  largest_t [StepVectors-1:0][NumComp-1:0] largest_d2;
+  logic     [StepVectors-1:0]              step_allowed_q2;
+  logic     [StepVectors-1:0][   SadW-1:0] sum_q2;
+  largest_t [StepVectors-1:0][NumComp-1:0] largest_q2;
 
   always_comb begin
     step_allowed_d2 = '0;
@@ -264,34 +320,23 @@ module udc_pred_bp
       logic [GroupSamples-1:0][SampleW-1:0] ones;
       logic [GroupSamples-1:0]              sign;
       for (int j = 0; j < GroupPix; j++) begin
-        udc_pixel_t           reference;
-        logic       [LumaW:0] luma_diff;
-        reference = hist_q[GroupPix*m+BpMinVector+GroupPix-2-j];
-        luma_diff = {1'b0, pix_q1[j][0][LumaW-1:0]} - {1'b0, reference[0][LumaW-1:0]};
-        sign[NumComp*j] = luma_diff[LumaW];
-        ones[NumComp*j] = SampleW'(luma_diff[LumaW-1:0] ^ {LumaW{luma_diff[LumaW]}});
-        for (int c = 1; c < NumComp; c++) begin
-          logic [DiffW-1:0] diff;
-          diff = DiffW'(pix_q1[j][c]) - DiffW'(reference[c]);
-          sign[NumComp*j+c] = diff[DiffW-1];
-          ones[NumComp*j+c] = diff[SampleW-1:0] ^ {SampleW{diff[DiffW-1]}};
-        end
         for (int c = 0; c < NumComp; c++) begin
-          diff_d2[m][c][j].ones = ones[NumComp*j+c];
-          diff_d2[m][c][j].sign = sign[NumComp*j+c];
+          ones[NumComp*j+c] = diff_q1[m][c][j].ones;
+          sign[NumComp*j+c] = diff_q1[m][c][j].sign;
         end
       end
       sum_d2[m] = abs_sum(ones, sign);
+      for (int c = 0; c < NumComp; c++) begin
+        largest_d2[m][c] = largest_of(diff_q1[m][c]);
+      end
     end
   end
 
-  // The differences are registered and reduced to their largest in the next cycle, which
-  // keeps the compares off the SAD path.
   always_ff @(posedge clk) begin
     if (step_q != '0) begin
       step_allowed_q2 <= step_allowed_d2;
       sum_q2          <= sum_d2;
-      diff_q2         <= diff_d2;
+      largest_q2      <= largest_d2;
     end
   end
 
@@ -314,9 +359,7 @@ module udc_pred_bp
     for (int m = 0; m < StepVectors; m++) begin
       cost_d3[Candidates+m].rank.sad  = sum_q2[m] | {SadW{!step_allowed_q2[m]}};
       cost_d3[Candidates+m].rank.code = '0;
-      for (int c = 0; c < NumComp; c++) begin
-        cost_d3[Candidates+m].largest[c] = largest_of(diff_q2[m][c]);
-      end
+      cost_d3[Candidates+m].largest   = largest_q2[m];
       for (int s = 0; s < GroupPix; s++) begin
         if (min_step_q[s]) begin
           cost_d3[Candidates+m].rank.code = BpVectorW'(GroupPix * m + GroupPix - 1 - s);
@@ -349,11 +392,11 @@ module udc_pred_bp
   // The window is registered as it arrives and used at the last step, when the left neighbour
   // x(i - 1) is hist_q[2]. For pixel j, b is window entry j + 2 and cc is entry j + 1. x - P is
   // x - a, x - b or x - b + cc - a, as in the loop, and fits 13 bits and a sign.
-  udc_pixel_t [ GroupPix:0] window_q3;
-  largest_t   [NumComp-1:0] map_largest_d4;
-  largest_t   [NumComp-1:0] map_largest_q4;
-  logic                     any_allowed_q4;
-  logic                     parity_q4;
+  udc_pixel_t [ GroupPix:0]               window_q3;
+  largest_t   [NumComp-1:0][GroupPix-1:0] map_diff_d4;
+  largest_t   [NumComp-1:0][GroupPix-1:0] map_diff_q4;
+  logic                                   any_allowed_q4;
+  logic                                   parity_q4;
 
   always_ff @(posedge clk) begin
     if (lbuf_bp_above_valid) begin
@@ -363,7 +406,6 @@ module udc_pred_bp
 
   always_comb begin
     for (int c = 0; c < NumComp; c++) begin
-      largest_t [GroupPix-1:0] diff;
       for (int j = 0; j < GroupPix; j++) begin
         logic       [SampleW-1:0] x;
         logic       [SampleW-1:0] a;
@@ -398,17 +440,16 @@ module udc_pred_bp
         end else begin
           resid = grad;
         end
-        diff[j].sign = resid[TermW-1];
-        diff[j].ones = resid[SampleW-1:0] ^ {SampleW{resid[TermW-1]}};
+        map_diff_d4[c][j].sign = resid[TermW-1];
+        map_diff_d4[c][j].ones = resid[SampleW-1:0] ^ {SampleW{resid[TermW-1]}};
       end
-      map_largest_d4[c] = largest_of(diff);
     end
   end
 
   // A group at k = 0 has no allowed vector and never wins.
   always_ff @(posedge clk) begin
     if (step_q[GroupPix-1]) begin
-      map_largest_q4 <= map_largest_d4;
+      map_diff_q4    <= map_diff_d4;
       any_allowed_q4 <= allowed_q1[0];
       parity_q4      <= parity_q1;
     end
@@ -459,9 +500,9 @@ module udc_pred_bp
 
   always_ff @(posedge clk) begin
     if (min_step_q[GroupPix-1]) begin
-      map_bits_q5 <= EstW'(unit_bits(map_largest_q4[0], map_est_q4[0], 1'b0)) +
-          EstW'(unit_bits(map_largest_q4[1], map_est_q4[1], 1'b0)) +
-          EstW'(unit_bits(map_largest_q4[2], map_est_q4[2], 1'b0));
+      map_bits_q5 <= EstW'(map_unit_bits(map_diff_q4[0], map_est_q4[0])) +
+          EstW'(map_unit_bits(map_diff_q4[1], map_est_q4[1])) +
+          EstW'(map_unit_bits(map_diff_q4[2], map_est_q4[2]));
     end
   end
 
