@@ -70,35 +70,6 @@ module udc_rc
   } rc_view_t;
 
   // FUNCTIONS
-  // The six compares run side by side, which halves the depth of two rounds of head_min.
-  function automatic rc_head_t head_min4(input rc_head_t first, input rc_head_t second,
-                                         input rc_head_t third, input rc_head_t fourth);
-    logic first_second;
-    logic first_third;
-    logic first_fourth;
-    logic second_third;
-    logic second_fourth;
-    logic third_fourth;
-    rc_head_t least;
-    first_second  = (first <= second);
-    first_third   = (first <= third);
-    first_fourth  = (first <= fourth);
-    second_third  = (second <= third);
-    second_fourth = (second <= fourth);
-    third_fourth  = (third <= fourth);
-    // One exit, because Verilator counts no arm that ends in a return.
-    if (first_second && first_third && first_fourth) begin
-      least = first;
-    end else if (!first_second && second_third && second_fourth) begin
-      least = second;
-    end else if (!first_third && !second_third && third_fourth) begin
-      least = third;
-    end else begin
-      least = fourth;
-    end
-    return least;
-  endfunction
-
   function automatic logic [IdxW-1:0] count_flags(input logic [NumThresholds-1:0] flags);
     logic [15:0]      padded;
     logic [ 7:0][1:0] pairs;
@@ -505,7 +476,9 @@ module udc_rc
   logic      [SmaxW-1:0]          smax_last;
   logic      [NumQp-1:0][SmaxW:0] smax_pair;
   rc_head_t                       head_1;
-  rc_head_t                       head_before_last;
+  logic      [NumQp-1:0]          qp_fits;
+  logic      [NumQp-1:0]          qp_fits_below;
+  logic      [NumQp-1:0]          qp_at_start;
   logic      [NumQp-1:0]          qp_ok;
   logic      [NumQp-1:0]          qp_pick;
   logic      [  QpW-1:0]          qp_pick_value;
@@ -516,28 +489,36 @@ module udc_rc
   assign smax_row_now = smax_lookup(q1_bpc_q, q1_units_q);
   assign smax_last = q1_first_q ? '0 : smax_last_q;
 
-  // A size below both the rate and the room limit is below their minimum. The minimums come
-  // from registers, and the size of group n - 1 is added to each QP's size rather than taken
-  // from the limit, which keeps a wide subtract out of the loop through smax_last_q.
+  // The size of group n - 1 is added to each QP's size rather than taken from the limits,
+  // which keeps a wide subtract out of the loop through smax_last_q. The four limits over two
+  // groups are compared one by one and not through their minimum, which would put a compare
+  // and a wide select ahead of every QP's compare.
   assign head_1 = head_min(q1_head_rate_1_q, q1_head_room_1_q);
-  assign head_before_last = head_min4(
-      q1_head_rate_c_q, q1_head_room_c_q, q1_head_rate_2_q, q1_head_room_2_q
-  );
 
   always_comb begin
     for (int qp = 0; qp < NumQp; qp++) begin
       smax_pair[qp] = (SmaxW + 1)'(smax_row_now[qp]) + (SmaxW + 1)'(smax_last);
-      qp_ok[qp] = (QpW'(qp) <= q1_qp_max_q) && (QpW'(qp) >= q1_qp_start_q) &&
-          (rc_head_t'(smax_row_now[qp]) <= head_1) &&
-          (rc_head_t'(smax_pair[qp]) <= head_before_last);
+      qp_fits[qp] = (rc_head_t'(smax_row_now[qp]) <= head_1) &&
+          (rc_head_t'(smax_pair[qp]) <= q1_head_rate_c_q) &&
+          (rc_head_t'(smax_pair[qp]) <= q1_head_room_c_q) &&
+          (rc_head_t'(smax_pair[qp]) <= q1_head_rate_2_q) &&
+          (rc_head_t'(smax_pair[qp]) <= q1_head_room_2_q);
+      qp_at_start[qp] = (QpW'(qp) == q1_qp_start_q);
+      qp_ok[qp] = (QpW'(qp) <= q1_qp_max_q) && (QpW'(qp) >= q1_qp_start_q) && qp_fits[qp];
     end
   end
+
+  // Lowest QP that fits
+  // Every midpoint row falls as the QP rises, so the QPs that fit run from one QP to the top.
+  // The lowest in range is then the one at the start or above a QP that does not fit, with no
+  // priority chain across the row. The checker holds the rows to that order.
+  assign qp_fits_below = {qp_fits[NumQp-2:0], 1'b0};
 
   always_comb begin
     qp_pick_value   = '0;
     smax_pick_value = '0;
     for (int qp = 0; qp < NumQp; qp++) begin
-      qp_pick[qp] = qp_ok[qp] && !(|(qp_ok & ((NumQp'(1) << qp) - NumQp'(1))));
+      qp_pick[qp] = qp_ok[qp] && (qp_at_start[qp] || !qp_fits_below[qp]);
       qp_pick_value |= qp_pick[qp] ? QpW'(qp) : '0;
       smax_pick_value |= qp_pick[qp] ? smax_row_now[qp] : '0;
     end

@@ -280,6 +280,29 @@ module udc_rc_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rc_pred_qp_valid |-> rc_pred_qp <= qp_max_q2)
   else $error("QP above QPmax");
 
+  // The guard takes as the lowest fitting QP the one whose lower neighbour does not fit, which
+  // holds only while every midpoint row falls as the QP rises.
+  function automatic bit smax_rows_fall();
+    udc_rc_pkg::smax_row_t row;
+    bit                    falls;
+    falls = 1'b1;
+    for (int depth = 8; depth <= 12; depth += 2) begin
+      for (int unit_set = 0; unit_set < 4; unit_set++) begin
+        row = udc_rc_pkg::smax_lookup(BpcW'(depth), udc_rc_pkg::units_e'(unit_set));
+        for (int qp = 1; qp < NumQp; qp++) begin
+          falls &= (row[qp] <= row[qp-1]);
+        end
+      end
+    end
+    return falls;
+  endfunction
+
+  initial begin
+    smax_rows_a :
+    assert (smax_rows_fall())
+    else $error("midpoint row rises with the QP");
+  end
+
   stuff_latency_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       pred_rc_size_valid |-> ##RcStuffLatency rc_ec_stuff_valid)
