@@ -57,6 +57,7 @@ module udc_smux
 
   // BALANCE FIFOS
   logic [NumSubstreams-1:0][     LaneW:0]               fifo_pop;
+  logic [NumSubstreams-1:0]                             fifo_pop_last;
   logic [NumSubstreams-1:0][FifoPtrW-1:0]               fifo_fill;
   logic [NumSubstreams-1:0][ WindowW-1:0]               fifo_avail;
   logic [NumSubstreams-1:0]                             fifo_last_valid;
@@ -74,6 +75,7 @@ module udc_smux
         .push_words  (ec_smux_words[sub]),
         .push_last   (ec_smux_word_last[sub]),
         .pop_count   (fifo_pop[sub]),
+        .pop_last    (fifo_pop_last[sub]),
         .fill        (fifo_fill[sub]),
         .avail       (fifo_avail[sub]),
         .last_valid  (fifo_last_valid[sub]),
@@ -274,17 +276,54 @@ module udc_smux
 
   assign sq_en = sq_push || (sq_pop != '0) || sq_write_back;
 
+  // STEP QUEUE OCCUPANCY
+  // The plan takes its head and next valid flags from flops, because the
+  // pointer difference and its compares would otherwise lead the whole plan.
+  // Each flag is formed for every pop count, and the late pop only selects.
+  logic       sq_one_q;  // one step or more queued
+  logic       sq_two_q;  // two steps or more queued
+  logic       sq_one_d;
+  logic       sq_two_d;
+  logic [4:1] sq_reach;  // steps after the push reach the index
+
+  assign sq_count = sq_wr_q - sq_rd_q;
+
+  always_comb begin
+    for (int index = 1; index <= 4; index++) begin
+      sq_reach[index] = (sq_count >= StepPtrW'(index)) ||
+          (sq_push && (sq_count >= StepPtrW'(index - 1)));
+    end
+
+    case (sq_pop)
+      2'd1: begin
+        sq_one_d = sq_reach[2];
+        sq_two_d = sq_reach[3];
+      end
+      2'd2: begin
+        sq_one_d = sq_reach[3];
+        sq_two_d = sq_reach[4];
+      end
+      default: begin
+        sq_one_d = sq_reach[1];
+        sq_two_d = sq_reach[2];
+      end
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_wr_q <= '0;
-      sq_rd_q <= '0;
+      sq_wr_q  <= '0;
+      sq_rd_q  <= '0;
+      sq_one_q <= 1'b0;
+      sq_two_q <= 1'b0;
     end else if (sq_en) begin
-      sq_wr_q <= sq_wr_q + StepPtrW'(sq_push);
-      sq_rd_q <= sq_rd_q + StepPtrW'(sq_pop);
+      sq_wr_q  <= sq_wr_q + StepPtrW'(sq_push);
+      sq_rd_q  <= sq_rd_q + StepPtrW'(sq_pop);
+      sq_one_q <= sq_one_d;
+      sq_two_q <= sq_two_d;
     end
   end
 
-  assign sq_count   = sq_wr_q - sq_rd_q;
   assign sq_rd_next = sq_rd_q[StepPtrW-2:0] + (StepPtrW - 1)'(1);
   assign sq_space   = sq_count != StepPtrW'(StepDepth);
 
@@ -388,8 +427,8 @@ module udc_smux
 
   assign plan_head = sq_head_q;
   assign plan_next = sq_next_q;
-  assign plan_head_valid = sq_count != '0;
-  assign plan_next_valid = (sq_count > StepPtrW'(1)) && !plan_head.last;
+  assign plan_head_valid = sq_one_q;
+  assign plan_next_valid = sq_two_q && !plan_head.last;
 
   // Run ends are kept saturated at one above the lane count, which is all
   // the plan needs, so the head and next sums form side by side in narrow
@@ -482,6 +521,7 @@ module udc_smux
         (last_near[sub] && (WindowW'(last_slot[sub]) < fifo_avail[sub]));
     assign sub_last_hit[sub] = !done_q[sub] && last_near[sub] &&
         (WindowW'(last_slot[sub]) < WindowW'(sub_need[sub]));
+    assign fifo_pop_last[sub] = plan_go && sub_last_hit[sub];
 
     always_comb begin
       if (!plan_go || done_q[sub]) begin

@@ -16,6 +16,7 @@ module udc_smux_fifo
     input  logic [  Lanes-1:0][MuxWordW-1:0] push_words,
     input  logic                             push_last,
     input  logic [    LaneW:0]               pop_count,
+    input  logic                             pop_last,
     output logic [   PtrW-1:0]               fill,
     output logic [WindowW-1:0]               avail,
     output logic                             last_valid,
@@ -214,13 +215,11 @@ module udc_smux_fifo
   end
 
   // POP SELECT
-  // The pop count arrives late in the cycle, so the read pointers and the
-  // slice-last compare are formed for every count from the flops, and the
-  // decoded count only selects among them.
+  // The pop count arrives late in the cycle, so the read pointers are formed
+  // for every count from the flops, and the decoded count only selects.
   logic [PopCounts-1:0]              pop_hot;
   logic [PopCounts-1:0][   PtrW-1:0] rd_ptr_sum;
   logic [PopCounts-1:0][WindowW-1:0] window_rd_sum;
-  logic [PopCounts-1:0]              last_passed;
   logic [     PtrW-1:0]              rd_ptr_next;
   logic [  WindowW-1:0]              window_rd_next;
 
@@ -267,38 +266,44 @@ module udc_smux_fifo
   assign avail = window_count;
 
   // SLICE-LAST POSITIONS
+  // The caller flags the pop that takes the slice-last word, because its plan
+  // knows that before the pop count settles. The next state is formed both
+  // with and without that pop, and the enable holds while a slice end is
+  // queued, so the late flag drives one select only. A pop is never flagged
+  // with no slice end queued.
   logic [LastDepth-1:0][PtrW-1:0] last_pos_q;
   logic [          1:0]           last_count_q;
   logic [     PtrW-1:0]           last_push_pos;
-  logic                           last_pop;
-  logic                           last_slot;
+  logic [LastDepth-1:0][PtrW-1:0] last_pos_kept;
+  logic [LastDepth-1:0][PtrW-1:0] last_pos_popped;
+  logic [          1:0]           last_count_kept;
+  logic [          1:0]           last_count_popped;
   logic                           last_en;
-
-  always_comb begin
-    for (int count = 0; count < PopCounts; count++) begin
-      last_passed[count] = PtrW'(count) > last_offset;
-    end
-  end
 
   assign last_valid    = last_count_q != '0;
   assign last_offset   = last_pos_q[0] - rd_ptr_q;
   assign last_push_pos = wr_ptr_q + PtrW'(push_count) - PtrW'(1);
-  assign last_pop      = last_valid && ((pop_hot & last_passed) != '0);
-  assign last_slot     = 1'(last_count_q - 2'(last_pop));
-  assign last_en       = push_last || last_pop;
+  assign last_en       = push_last || last_valid;
+
+  always_comb begin
+    last_pos_kept      = last_pos_q;
+    last_pos_popped[0] = last_pos_q[1];
+    last_pos_popped[1] = last_pos_q[1];
+    if (push_last) begin
+      last_pos_kept[1'(last_count_q)] = last_push_pos;
+      last_pos_popped[1'(last_count_q-2'd1)] = last_push_pos;
+    end
+    last_count_kept   = last_count_q + 2'(push_last);
+    last_count_popped = last_count_kept - 2'd1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_pos_q   <= '0;
       last_count_q <= '0;
     end else if (last_en) begin
-      if (last_pop) begin
-        last_pos_q[0] <= last_pos_q[1];
-      end
-      if (push_last) begin
-        last_pos_q[last_slot] <= last_push_pos;
-      end
-      last_count_q <= last_count_q + 2'(push_last) - 2'(last_pop);
+      last_pos_q   <= pop_last ? last_pos_popped : last_pos_kept;
+      last_count_q <= pop_last ? last_count_popped : last_count_kept;
     end
   end
 

@@ -28,10 +28,14 @@ module udc_smux_chk
     input logic          [NumSubstreams-1:0][ WindowW-1:0] fifo_avail,
     input logic          [NumSubstreams-1:0][         1:0] fifo_last_count,
     input logic          [NumSubstreams-1:0]               fifo_last_pop,
+    input logic          [NumSubstreams-1:0]               fifo_last_valid,
+    input logic          [NumSubstreams-1:0][FifoPtrW-1:0] fifo_last_offset,
     input logic          [      LenPtrW-1:0]               lq_count,
     input logic          [              1:0]               lq_ends_q,
     input logic                                            lq_pop,
     input logic          [     StepPtrW-1:0]               sq_count,
+    input logic                                            sq_one_q,
+    input logic                                            sq_two_q,
     input logic                                            sq_push,
     input logic          [              1:0]               sq_pop,
     input logic                                            step_fire,
@@ -129,6 +133,11 @@ module udc_smux_chk
     assert property (@(posedge clk) disable iff (!checking)
         ec_smux_word_last[sub] |-> (fifo_last_count[sub] < 2'(LastDepth)) || fifo_last_pop[sub])
     else $error("substream %0d: more than two slice ends in the FIFO", sub);
+
+    last_pop_flag_a :
+    assert property (@(posedge clk) disable iff (!checking) fifo_last_pop[sub] ==
+        (fifo_last_valid[sub] && (FifoPtrW'(fifo_pop[sub]) > fifo_last_offset[sub])))
+    else $error("substream %0d: slice-last pop flag differs from the pop count", sub);
   end
 
   // LENGTH AND STEP QUEUES
@@ -153,6 +162,11 @@ module udc_smux_chk
   step_queue_no_underflow_a :
   assert property (@(posedge clk) disable iff (!checking) StepPtrW'(sq_pop) <= sq_count)
   else $error("step queue underflow");
+
+  step_queue_flags_a :
+  assert property (@(posedge clk) disable iff (!checking)
+      (sq_one_q == (sq_count != '0)) && (sq_two_q == (sq_count > StepPtrW'(1))))
+  else $error("step queue flags differ from the pointers");
 
   // A step requests at most the words of the longest unit with an empty
   // funnel, 8 at 7-bit lengths.
@@ -800,13 +814,15 @@ bind udc_smux udc_smux_chk u_smux_chk (
       gen_fifo[1].u_fifo.last_count_q,
       gen_fifo[0].u_fifo.last_count_q
     }),
-    .fifo_last_pop({
-      gen_fifo[2].u_fifo.last_pop, gen_fifo[1].u_fifo.last_pop, gen_fifo[0].u_fifo.last_pop
-    }),
+    .fifo_last_pop(fifo_pop_last),
+    .fifo_last_valid(fifo_last_valid),
+    .fifo_last_offset(fifo_last_offset),
     .lq_count(lq_count),
     .lq_ends_q(lq_ends_q),
     .lq_pop(lq_pop),
     .sq_count(sq_count),
+    .sq_one_q(sq_one_q),
+    .sq_two_q(sq_two_q),
     .sq_push(sq_push),
     .sq_pop(sq_pop),
     .step_fire(step_fire),
