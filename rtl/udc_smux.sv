@@ -34,7 +34,6 @@ module udc_smux
   localparam int SubW = 2;
   localparam int Runs = 2 * NumSubstreams;  // substream runs of two steps
   localparam int RunIndexW = 3;
-  localparam int RunEndW = 3;  // run ends saturate at RunEndTop
   localparam int RunEndTop = Lanes + 1;
 
   // Before its words are requested a substream holds about (M + 1) x maxSe
@@ -407,14 +406,16 @@ module udc_smux
   logic                                      plan_head_valid;
   logic                                      plan_next_valid;
   logic  [         Runs-1:0][WordCountW-1:0] run_words;
-  logic  [         Runs-1:0][   RunEndW-1:0] run_clip;
-  logic  [         Runs-1:0][   RunEndW-1:0] run_end;
+  logic  [         Runs-1:0][ RunEndTop-1:0] run_size;  // bit k: more than k words
+  logic  [         Runs-1:0][ RunEndTop-1:0] run_past;  // bit k: run ends past lane k
   logic  [         Runs-1:0][       LaneW:0] run_edge;
   logic  [         Runs-1:0][WordCountW-1:0] run_left;
   logic  [        Lanes-1:0]                 lane_valid;
   logic  [        Lanes-1:0][      SubW-1:0] lane_sub;
   logic  [        Lanes-1:0][     LaneW-1:0] lane_rank;
   logic  [        Lanes-1:0]                 lane_zero;
+  logic  [NumSubstreams-1:0][     Lanes-1:0] sub_lanes;
+  logic  [NumSubstreams-1:0][     Lanes-1:0] sub_need_over;  // bit k: more than k lanes
   logic  [NumSubstreams-1:0][       LaneW:0] sub_need;
   logic  [NumSubstreams-1:0]                 sub_ok;
   logic  [NumSubstreams-1:0]                 sub_last_hit;
@@ -430,21 +431,37 @@ module udc_smux
   assign plan_head_valid = sq_one_q;
   assign plan_next_valid = sq_two_q && !plan_head.last;
 
-  // Run ends are kept saturated at one above the lane count, which is all
-  // the plan needs, so the head and next sums form side by side in narrow
-  // adders instead of one chain of six.
-  function automatic logic [RunEndW-1:0] clip_add(input logic [RunEndW-1:0] a,
-                                                  input logic [RunEndW-1:0] b);
-    logic [RunEndW:0] sum;
+  // Run sizes and ends are thermometer codes saturated at one above the lane
+  // count, which is all the plan needs. A sum is then an and-or merge, and a
+  // compare against a lane is one bit, which keeps the adders and compares
+  // of binary run ends off the path to the pops.
+  function automatic logic [RunEndTop-1:0] run_merge(input logic [RunEndTop-1:0] a,
+                                                     input logic [RunEndTop-1:0] b);
+    logic [RunEndTop-1:0] sum;
 
-    sum = (RunEndW + 1)'(a) + (RunEndW + 1)'(b);
-    return (sum > (RunEndW + 1)'(RunEndTop)) ? RunEndW'(RunEndTop) : RunEndW'(sum);
+    for (int k = 0; k < RunEndTop; k++) begin
+      sum[k] = a[k] || b[k];
+      for (int i = 0; i < k; i++) begin
+        sum[k] = sum[k] || (a[i] && b[k-1-i]);
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic logic [LaneW:0] lane_count(input logic [Lanes-1:0] over);
+    logic [LaneW:0] count;
+
+    count = '0;
+    for (int k = 0; k < Lanes; k++) begin
+      count = count + (LaneW + 1)'(over[k]);
+    end
+    return count;
   endfunction
 
   always_comb begin
-    logic [  RunEndW-1:0] head_pair;
-    logic [  RunEndW-1:0] next_pair;
-    logic [  RunEndW-1:0] next_total;
+    logic [RunEndTop-1:0] head_pair;
+    logic [RunEndTop-1:0] next_pair;
+    logic [RunEndTop-1:0] next_total;
     logic [RunIndexW-1:0] run;
 
     for (int j = 0; j < Runs; j++) begin
@@ -453,35 +470,36 @@ module udc_smux
       end else begin
         run_words[j] = plan_next_valid ? plan_next.words[j-NumSubstreams] : '0;
       end
-      run_clip[j] = (run_words[j] > WordCountW'(RunEndTop)) ? RunEndW'(RunEndTop) :
-          RunEndW'(run_words[j]);
+      for (int k = 0; k < RunEndTop; k++) begin
+        run_size[j][k] = run_words[j] > WordCountW'(k);
+      end
     end
 
-    head_pair  = clip_add(run_clip[0], run_clip[1]);
-    next_pair  = clip_add(run_clip[3], run_clip[4]);
-    next_total = clip_add(next_pair, run_clip[5]);
-    run_end[0] = run_clip[0];
-    run_end[1] = head_pair;
-    run_end[2] = clip_add(head_pair, run_clip[2]);
-    run_end[3] = clip_add(run_end[2], run_clip[3]);
-    run_end[4] = clip_add(run_end[2], next_pair);
-    run_end[5] = clip_add(run_end[2], next_total);
+    head_pair   = run_merge(run_size[0], run_size[1]);
+    next_pair   = run_merge(run_size[3], run_size[4]);
+    next_total  = run_merge(next_pair, run_size[5]);
+    run_past[0] = run_size[0];
+    run_past[1] = head_pair;
+    run_past[2] = run_merge(head_pair, run_size[2]);
+    run_past[3] = run_merge(run_past[2], run_size[3]);
+    run_past[4] = run_merge(run_past[2], next_pair);
+    run_past[5] = run_merge(run_past[2], next_total);
 
     // Lane edges and words left
     for (int j = 0; j < Runs; j++) begin
       logic [WordCountW:0] reach;
 
-      run_edge[j] = (run_end[j] > RunEndW'(Lanes)) ? (LaneW + 1)'(Lanes) : (LaneW + 1)'(run_end[j]);
+      run_edge[j] = lane_count(run_past[j][Lanes-1:0]);
       reach = (WordCountW + 1)'(run_words[j]) + ((j == 0) ? '0 : (WordCountW + 1)'(run_edge[j-1]));
       run_left[j] = (reach > (WordCountW + 1)'(Lanes)) ?
           WordCountW'(reach - (WordCountW + 1)'(Lanes)) : '0;
     end
 
     for (int lane = 0; lane < Lanes; lane++) begin
-      lane_valid[lane] = run_end[Runs-1] > RunEndW'(lane);
+      lane_valid[lane] = run_past[Runs-1][lane];
       run = RunIndexW'(Runs - 1);
       for (int j = Runs - 1; j >= 0; j--) begin
-        if (run_end[j] > RunEndW'(lane)) begin
+        if (run_past[j][lane]) begin
           run = RunIndexW'(j);
         end
       end
@@ -500,8 +518,21 @@ module udc_smux
 
     // A substream takes the lanes of its head run and of its next run.
     for (int sub = 0; sub < NumSubstreams; sub++) begin
-      sub_need[sub] = run_edge[sub] - ((sub == 0) ? '0 : run_edge[sub-1]) +
-          run_edge[sub+NumSubstreams] - run_edge[sub+NumSubstreams-1];
+      logic [Lanes-1:0] head_lanes;
+      logic [Lanes-1:0] next_lanes;
+
+      head_lanes = run_past[sub][Lanes-1:0] & ~((sub == 0) ? '0 : run_past[sub-1][Lanes-1:0]);
+      next_lanes = run_past[sub+NumSubstreams][Lanes-1:0] &
+          ~run_past[sub+NumSubstreams-1][Lanes-1:0];
+      sub_lanes[sub] = head_lanes | next_lanes;
+
+      sub_need_over[sub] = '0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (sub_lanes[sub][lane]) begin
+          sub_need_over[sub] = {sub_need_over[sub][Lanes-2:0], 1'b1};
+        end
+      end
+      sub_need[sub] = lane_count(sub_need_over[sub]);
     end
   end
 
@@ -510,17 +541,28 @@ module udc_smux
   // serve: words after it in the same slice are zero. Otherwise the plan
   // waits until enough words are at the head. Only a slice-last word inside
   // the window can matter, so its offset is compared in window bits.
+  // The need is compared as a thermometer against the available count and
+  // the slice-last slot, both of which are known from flops early in the
+  // cycle.
   logic [NumSubstreams-1:0]                  last_near;
   logic [NumSubstreams-1:0][WindowSlotW-1:0] last_slot;
+  logic [NumSubstreams-1:0][      Lanes-1:0] avail_over;  // bit k: more than k words
+  logic [NumSubstreams-1:0]                  last_in_need;
 
   for (genvar sub = 0; sub < NumSubstreams; sub++) begin : gen_avail
     assign last_near[sub] = fifo_last_valid[sub] &&
         (fifo_last_offset[sub][FifoPtrW-1:WindowSlotW] == '0);
     assign last_slot[sub] = fifo_last_offset[sub][WindowSlotW-1:0];
-    assign sub_ok[sub] = done_q[sub] || (WindowW'(sub_need[sub]) <= fifo_avail[sub]) ||
+
+    for (genvar k = 0; k < Lanes; k++) begin : gen_over
+      assign avail_over[sub][k] = fifo_avail[sub] > WindowW'(k);
+    end
+
+    assign last_in_need[sub] = (last_slot[sub] < WindowSlotW'(Lanes)) &&
+        sub_need_over[sub][last_slot[sub][LaneW-1:0]];
+    assign sub_ok[sub] = done_q[sub] || ((sub_need_over[sub] & ~avail_over[sub]) == '0) ||
         (last_near[sub] && (WindowW'(last_slot[sub]) < fifo_avail[sub]));
-    assign sub_last_hit[sub] = !done_q[sub] && last_near[sub] &&
-        (WindowW'(last_slot[sub]) < WindowW'(sub_need[sub]));
+    assign sub_last_hit[sub] = !done_q[sub] && last_near[sub] && last_in_need[sub];
     assign fifo_pop_last[sub] = plan_go && sub_last_hit[sub];
 
     always_comb begin
@@ -540,8 +582,8 @@ module udc_smux
   end
 
   assign plan_go = plan_head_valid && (sub_ok == '1);
-  assign plan_head_done = run_end[NumSubstreams-1] <= RunEndW'(Lanes);
-  assign plan_next_done = plan_next_valid && (run_end[Runs-1] <= RunEndW'(Lanes));
+  assign plan_head_done = !run_past[NumSubstreams-1][Lanes];
+  assign plan_next_done = plan_next_valid && !run_past[Runs-1][Lanes];
   assign plan_slice_end = plan_go && ((plan_head_done && plan_head.last) ||
                                        (plan_next_done && plan_next.last));
   assign plan_count = run_edge[Runs-1];

@@ -30,6 +30,7 @@ module udc_smux_fifo
   localparam int LastDepth = 2;  // slice ends held at once
   localparam int WindowSlotW = $clog2(WindowWords);
   localparam int PopCounts = 2 ** (LaneW + 1);  // every value of pop_count
+  localparam int PushCounts = 2 ** (LaneW + 1);  // every value of push_count
 
   typedef logic [Lanes-1:0][MuxWordW-1:0] row_t;
   typedef logic [WindowWords-1:0][MuxWordW-1:0] window_t;
@@ -267,34 +268,35 @@ module udc_smux_fifo
 
   // SLICE-LAST POSITIONS
   // The caller flags the pop that takes the slice-last word, because its plan
-  // knows that before the pop count settles. The next state is formed both
-  // with and without that pop, and the enable holds while a slice end is
-  // queued, so the late flag drives one select only. A pop is never flagged
-  // with no slice end queued.
-  logic [LastDepth-1:0][PtrW-1:0] last_pos_q;
-  logic [          1:0]           last_count_q;
-  logic [     PtrW-1:0]           last_push_pos;
-  logic [LastDepth-1:0][PtrW-1:0] last_pos_kept;
-  logic [LastDepth-1:0][PtrW-1:0] last_pos_popped;
-  logic [          1:0]           last_count_kept;
-  logic [          1:0]           last_count_popped;
-  logic                           last_en;
+  // knows that before the pop count settles. The enable holds while a slice
+  // end is queued instead of waiting for that late flag, which is safe
+  // because a pop is never flagged with no slice end queued. The push
+  // position is formed for every push count from the write pointer, so the
+  // count from the port only selects.
+  logic [ LastDepth-1:0][PtrW-1:0] last_pos_q;
+  logic [           1:0]           last_count_q;
+  logic [PushCounts-1:0][PtrW-1:0] last_push_sum;
+  logic [      PtrW-1:0]           last_push_pos;
+  logic [           1:0]           last_count_kept;
+  logic [           1:0]           last_count_popped;
+  logic                            last_slot;
+  logic                            last_en;
 
-  assign last_valid    = last_count_q != '0;
-  assign last_offset   = last_pos_q[0] - rd_ptr_q;
-  assign last_push_pos = wr_ptr_q + PtrW'(push_count) - PtrW'(1);
-  assign last_en       = push_last || last_valid;
+  assign last_valid        = last_count_q != '0;
+  assign last_offset       = last_pos_q[0] - rd_ptr_q;
+  assign last_count_kept   = last_count_q + 2'(push_last);
+  assign last_count_popped = last_count_kept - 2'd1;
+  assign last_slot         = 1'(last_count_q - 2'(pop_last));
+  assign last_en           = push_last || last_valid;
 
   always_comb begin
-    last_pos_kept      = last_pos_q;
-    last_pos_popped[0] = last_pos_q[1];
-    last_pos_popped[1] = last_pos_q[1];
-    if (push_last) begin
-      last_pos_kept[1'(last_count_q)] = last_push_pos;
-      last_pos_popped[1'(last_count_q-2'd1)] = last_push_pos;
+    last_push_pos = '0;
+    for (int count = 0; count < PushCounts; count++) begin
+      last_push_sum[count] = wr_ptr_q + PtrW'(count) - PtrW'(1);
+      if (push_count == (LaneW + 1)'(count)) begin
+        last_push_pos = last_push_pos | last_push_sum[count];
+      end
     end
-    last_count_kept   = last_count_q + 2'(push_last);
-    last_count_popped = last_count_kept - 2'd1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -302,7 +304,12 @@ module udc_smux_fifo
       last_pos_q   <= '0;
       last_count_q <= '0;
     end else if (last_en) begin
-      last_pos_q   <= pop_last ? last_pos_popped : last_pos_kept;
+      if (pop_last) begin
+        last_pos_q[0] <= last_pos_q[1];
+      end
+      if (push_last) begin
+        last_pos_q[last_slot] <= last_push_pos;
+      end
       last_count_q <= pop_last ? last_count_popped : last_count_kept;
     end
   end
