@@ -540,10 +540,9 @@ module udc_smux
   // A substream whose slice-last word is already at its FIFO head can always
   // serve: words after it in the same slice are zero. Otherwise the plan
   // waits until enough words are at the head. Only a slice-last word inside
-  // the window can matter, so its offset is compared in window bits.
-  // The need is compared as a thermometer against the available count and
-  // the slice-last slot, both of which are known from flops early in the
-  // cycle.
+  // the window can matter, so its offset is compared in window bits. The
+  // need is a thermometer code and is compared bit by bit with the available
+  // count and the slice-last slot, which come early from flops.
   logic [NumSubstreams-1:0]                  last_near;
   logic [NumSubstreams-1:0][WindowSlotW-1:0] last_slot;
   logic [NumSubstreams-1:0][      Lanes-1:0] avail_over;  // bit k: more than k words
