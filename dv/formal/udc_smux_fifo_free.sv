@@ -16,6 +16,7 @@ module udc_smux_fifo
     input  logic [  Lanes-1:0][MuxWordW-1:0] push_words,
     input  logic                             push_last,
     input  logic [    LaneW:0]               pop_count,
+    input  logic                             pop_last,
     output logic [   PtrW-1:0]               fill,
     output logic [WindowW-1:0]               avail,
     output logic                             last_valid,
@@ -36,6 +37,6 @@ module udc_smux_fifo
   assign popped_words = free_words;
 
   logic unused_inputs;
-  assign unused_inputs = ^{clk, rst_n, push_count, push_words, push_last, pop_count};
+  assign unused_inputs = ^{clk, rst_n, push_count, push_words, push_last, pop_count, pop_last};
 
 endmodule

@@ -530,6 +530,10 @@ module udc_smux_order_formal
       ((design_ref - ref_rd_q) <= (ref_wr_q - ref_rd_q)) &&
       ((sq_count != '0) || (ref_taken_q == '0)));
 
+  step_flags_p :
+  assert property (@(posedge clk) !rst_n ||
+      ((u_smux.sq_one_q == (sq_count != '0)) && (u_smux.sq_two_q == (sq_count > StepPtrW'(1)))));
+
   step_head_p :
   assert property (@(posedge clk) !rst_n || (sq_count == '0) ||
       ((ref_taken_q < ref_head_total) &&
