@@ -16,6 +16,7 @@ module udc_smux_fifo
     input  logic [  Lanes-1:0][MuxWordW-1:0] push_words,
     input  logic                             push_last,
     input  logic [    LaneW:0]               pop_count,
+    input  logic                             pop_last,
     output logic [   PtrW-1:0]               fill,
     output logic [WindowW-1:0]               avail,
     output logic                             last_valid,
@@ -29,6 +30,7 @@ module udc_smux_fifo
   localparam int LastDepth = 2;  // slice ends held at once
   localparam int WindowSlotW = $clog2(WindowWords);
   localparam int PopCounts = 2 ** (LaneW + 1);  // every value of pop_count
+  localparam int PushCounts = 2 ** (LaneW + 1);  // every value of push_count
 
   typedef logic [Lanes-1:0][MuxWordW-1:0] row_t;
   typedef logic [WindowWords-1:0][MuxWordW-1:0] window_t;
@@ -214,13 +216,11 @@ module udc_smux_fifo
   end
 
   // POP SELECT
-  // The pop count arrives late in the cycle, so the read pointers and the
-  // slice-last compare are formed for every count from the flops, and the
-  // decoded count only selects among them.
+  // The pop count arrives late in the cycle, so the read pointers are formed
+  // for every count from the flops, and the decoded count only selects.
   logic [PopCounts-1:0]              pop_hot;
   logic [PopCounts-1:0][   PtrW-1:0] rd_ptr_sum;
   logic [PopCounts-1:0][WindowW-1:0] window_rd_sum;
-  logic [PopCounts-1:0]              last_passed;
   logic [     PtrW-1:0]              rd_ptr_next;
   logic [  WindowW-1:0]              window_rd_next;
 
@@ -267,38 +267,50 @@ module udc_smux_fifo
   assign avail = window_count;
 
   // SLICE-LAST POSITIONS
-  logic [LastDepth-1:0][PtrW-1:0] last_pos_q;
-  logic [          1:0]           last_count_q;
-  logic [     PtrW-1:0]           last_push_pos;
-  logic                           last_pop;
-  logic                           last_slot;
-  logic                           last_en;
+  // The caller flags the pop that takes the slice-last word, because its plan
+  // knows that before the pop count settles. The enable holds while a slice
+  // end is queued instead of waiting for that late flag, which is safe
+  // because a pop is never flagged with no slice end queued. The push
+  // position is formed for every push count from the write pointer, so the
+  // count from the port only selects.
+  logic [ LastDepth-1:0][PtrW-1:0] last_pos_q;
+  logic [           1:0]           last_count_q;
+  logic [PushCounts-1:0][PtrW-1:0] last_push_sum;
+  logic [      PtrW-1:0]           last_push_pos;
+  logic [           1:0]           last_count_kept;
+  logic [           1:0]           last_count_popped;
+  logic                            last_slot;
+  logic                            last_en;
+
+  assign last_valid        = last_count_q != '0;
+  assign last_offset       = last_pos_q[0] - rd_ptr_q;
+  assign last_count_kept   = last_count_q + 2'(push_last);
+  assign last_count_popped = last_count_kept - 2'd1;
+  assign last_slot         = 1'(last_count_q - 2'(pop_last));
+  assign last_en           = push_last || last_valid;
 
   always_comb begin
-    for (int count = 0; count < PopCounts; count++) begin
-      last_passed[count] = PtrW'(count) > last_offset;
+    last_push_pos = '0;
+    for (int count = 0; count < PushCounts; count++) begin
+      last_push_sum[count] = wr_ptr_q + PtrW'(count) - PtrW'(1);
+      if (push_count == (LaneW + 1)'(count)) begin
+        last_push_pos = last_push_pos | last_push_sum[count];
+      end
     end
   end
-
-  assign last_valid    = last_count_q != '0;
-  assign last_offset   = last_pos_q[0] - rd_ptr_q;
-  assign last_push_pos = wr_ptr_q + PtrW'(push_count) - PtrW'(1);
-  assign last_pop      = last_valid && ((pop_hot & last_passed) != '0);
-  assign last_slot     = 1'(last_count_q - 2'(last_pop));
-  assign last_en       = push_last || last_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_pos_q   <= '0;
       last_count_q <= '0;
     end else if (last_en) begin
-      if (last_pop) begin
+      if (pop_last) begin
         last_pos_q[0] <= last_pos_q[1];
       end
       if (push_last) begin
         last_pos_q[last_slot] <= last_push_pos;
       end
-      last_count_q <= last_count_q + 2'(push_last) - 2'(last_pop);
+      last_count_q <= pop_last ? last_count_popped : last_count_kept;
     end
   end
 
