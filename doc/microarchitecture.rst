@@ -526,13 +526,13 @@ step. Each balance FIFO sits in a 128 x 64 RAM and reads rows ahead into a
 The path from the two oldest steps through the plan into the FIFO read
 pointers is the longest in the unit, and two measures keep it short.
 
-- The plan needs a run end only up to one past the lane count, so run ends
-  are clipped at 5. The sums of the head step and of the step behind it form side
-  by side in 3-bit adders, and a substream's lane count is the difference of
-  the clipped edges of its two runs.
-- Each FIFO forms its read pointer, window pointer and slice-last compare for
-  every pop count from its flops, and the decoded pop count selects one of
-  them at the end of the cycle.
+- Run sizes and run ends are thermometer codes saturated at 5, so the run
+  sums are and-or merges and every lane compare is one bit. The head and next
+  valid flags of the step queue come from flops formed for every pop count.
+- The plan flags the pop that takes a slice-last word, so each FIFO's
+  slice-end registers see one late select. Each FIFO forms its read pointer,
+  window pointer and push position for every count from its flops, and the
+  decoded count selects one of them at the end of the cycle.
 
 A step holds at most 8 words per substream, because a length has 7 bits. The
 checker asserts this bound on the two oldest steps.
