@@ -541,8 +541,9 @@ Scenario              Case                                        Reached
 ``mux_record_race``   a slice record written in the cycle the     1 (one ahead)
                       fetch finishes the slice one or two ahead   and 3 or 4 (two
                                                                   ahead) times
-``rc_stuffed``        the pair's rate as the strict minimum of    272 times
-                      ``head_min4``                               (seed 1)
+``rc_stuffed``        the pair's rate as the tightest of the      272 times
+                      guard's two-group limits                    (seed 1, before
+                                                                  this release)
 ====================  ==========================================  ===============
 
 In ``mux_tail_pairs`` every group is at the padded minimum except the first
@@ -1280,9 +1281,10 @@ and branch of ``udc_rbuf_store.sv``.
 Verilator 5.052 never counts an ``if`` arm of a function that ends in
 ``return``, even when the arm is taken. A four-way minimum of that form took
 each arm 20 times in a small test, and only the fall-through arm counted.
-``head_min4`` in ``udc_rc.sv`` is therefore written with one result variable
-and a single ``return``. A coverage run of ``unit/rc`` counts all four arms,
-the pair's rate arm from ``rc_stuffed`` (see `Unit testbenches`_).
+The rate controller's four-way minimum of the guard limits was written with
+one result variable and a single ``return`` for this reason, and a coverage
+run of ``unit/rc`` counted all four arms. The guard now compares each size
+with each limit directly and has no such function.
 
 Gate-level simulation
 ---------------------
