@@ -74,8 +74,8 @@ Plan review
      - Power-of-two steps, the line-above and source terms combined before
        the loop, size from a prefix rule, the loop synthesized alone first.
      - ``make synth TOP=udc_pred_loop`` (+578 ps), slow corner, no wire
-       delay. ``make synth TOP=udc_slice_core`` gives +214 ps, short of
-       the 282 ps margin, on the BP search and not on the loop.
+       delay. ``make synth TOP=udc_slice_core`` gives +288 ps, within
+       the 282 ps margin, on the rate buffer and not on the loop.
    * - R7
      - With fewer than four columns the deal buffer filled to its physical
        size and pixels waited longer than the latency limit.
