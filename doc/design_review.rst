@@ -157,8 +157,8 @@ Second review of the plan
      - 4:2:0 carries the line's chroma in substream 1 with a 10-bit minimum
        unit, and substream 2 is unused.
      - ``chroma_420``, ``corpus_subsampled``, ``latency_sweep_420`` (one D
-       and one timeline), ``random_formats_4`` (the only 4:2:0 set drawn
-       by the random cases, L = 36)
+       and one timeline), ``random_formats_4``, ``random_formats_23`` and
+       ``random_formats_24`` (one 4:2:0 set each, L = 36, 284 and 256)
    * - S4
      - Blanking between lines stops the drain, so a bit could wait through
        two gaps and miss its deadline.
@@ -225,9 +225,9 @@ are what was shown. The decision itself held in every case.
      - ``on`` follows the decision, whatever mode the group is coded in.
      - ``unit/loop`` (``loop_bp`` compares the mode and repeat code of
        every group with the model, decisions below ``QPbp`` included).
-       ``latency_sweep_mode`` codes BP groups, and every test prints where
-       the design's bytes differ from the model's, but neither fails on
-       this fault because both streams decode.
+       ``latency_sweep_mode`` codes BP groups, and every test fails when
+       the design's bytes differ from the model encoder's, so a design
+       that reads ``on`` otherwise than the model fails there.
    * - L3
      - The smallest lag budget given for code 10, 7,096 bits, came from a BP
        set whose ``X`` no longer grows with BP. A sweep of every legal
