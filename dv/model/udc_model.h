@@ -79,7 +79,8 @@ const char* mode_name(Mode mode);
 using Pixel = std::array<int, kNumComp>;
 
 // CONFIGURATION
-// Programmed fields, reset values of the register map.
+// Programmed fields at the register map's reset values, except the enable, which is set
+// here because every run enables the block.
 struct Config {
   bool enable = true;
   bool ich_en = false;
