@@ -283,11 +283,16 @@ struct Parser {
       spec.seed = static_cast<unsigned>(to_int(w.at(1)));
     } else if (cmd == "random") {
       const int count = w.size() > 1 ? to_int(w[1]) : 1;
-      const bool formats = w.size() > 2 && w[2] == "formats";
-      if (w.size() > 2 && !formats) throw std::runtime_error("unknown random option " + w[2]);
+      RandomDraw draw = RandomDraw::Plain;
+      if (w.size() > 2) {
+        if (w[2] == "formats") draw = RandomDraw::Formats;
+        else if (w[2] == "chroma") draw = RandomDraw::Chroma;
+        else if (w[2] == "bp") draw = RandomDraw::Bp;
+        else throw std::runtime_error("unknown random option " + w[2]);
+      }
       bool tools_next = true;
       for (int i = 0; i < count; ++i)
-        spec.runs.push_back(random_run(spec.seed * 7919u + i, corpus, formats, tools_next));
+        spec.runs.push_back(random_run(spec.seed * 7919u + i, corpus, draw, tools_next));
       spec.require_bp = true;
     } else {
       throw std::runtime_error("unknown case command " + cmd);
@@ -421,13 +426,18 @@ const std::vector<std::string> kFewColourImages = {"palette"};
 // Frames added for directed cases only, so that the random draws keep their content
 const std::vector<std::string> kDirectedImages = {"extremes"};
 
+// Widest picture of the chroma and BP draws, kept small for the CPU time of make test
+constexpr int kChromaWidest = 512;
+constexpr int kBpWidest = 512;
+
 bool listed(const std::vector<std::string>& list, const std::string& name) {
   return std::find(list.begin(), list.end(), name) != list.end();
 }
 
 }  // namespace
 
-RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, bool formats, bool& tools_next) {
+RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, RandomDraw draw, bool& tools_next) {
+  const bool formats = draw == RandomDraw::Formats;
   std::mt19937 rng(seed);
   auto pick = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
   auto chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
@@ -465,7 +475,83 @@ RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, 
     if (udc::derive(with, drv) == udc::Status::Ok) c = with;
   };
 
+  // qp table, thresholds and flatness, in the order every draw takes them
+  auto random_tables = [&](udc::Config& c) {
+    const int qp_max = 2 * (c.bpc - 1);
+    int q = 0;
+    for (int i = 0; i < udc::kQpTableEntries; ++i) {
+      q = std::min(qp_max + 2, q + pick(0, 3));
+      c.qp_table[i] = q;
+    }
+    int t = 0;
+    for (int i = 0; i < udc::kNumThresholds; ++i) {
+      t = std::min(255, t + pick(0, 30));
+      c.thresh_frac[i] = t;
+    }
+    c.flat_qp = pick(0, qp_max);
+    c.flat_threshold = pick(0, 8);
+    c.first_line_offset = pick(-3, 3);
+  };
+
+  // bpp16 values the set validates with, lowest first
+  auto legal_rates = [](udc::Config c) {
+    std::vector<int> rates;
+    for (c.bpp16 = udc::kMinBpp16; c.bpp16 <= udc::kMaxBpp16; ++c.bpp16) {
+      udc::Derived drv;
+      if (udc::derive(c, drv) == udc::Status::Ok) rates.push_back(c.bpp16);
+    }
+    return rates;
+  };
+
+  // Geometry within the validation limits. Two or more columns start at 32
+  // pixels, because narrower slices fail code 8 at every rate there.
+  auto random_geometry = [&](udc::Config& c, int widest) {
+    const int bpcs[3] = {8, 10, 12};
+    c.bpc = bpcs[pick(0, 2)];
+    const int m = pick(1, 4);
+    c.slice_width = 4 * pick(m > 1 ? 8 : 4, widest / (4 * m));
+    c.pic_width = m * c.slice_width;
+    c.slice_height = pick(8, 16);
+    c.pic_height = c.slice_height * pick(1, 2);
+    c.gap = chance(0.5) ? 0 : pick(1, 64);
+  };
+
+  // 4:2:2 and 4:2:0 with a rate drawn from those the geometry validates with
+  auto chroma_config = [&]() {
+    for (;;) {
+      udc::Config c;
+      c.ycbcr = true;
+      c.chroma = chance(0.5) ? udc::kChroma422 : udc::kChroma420;
+      random_geometry(c, kChromaWidest);
+      random_tables(c);
+      const std::vector<int> rates = legal_rates(c);
+      if (rates.empty()) continue;
+      c.bpp16 = rates[static_cast<size_t>(pick(0, static_cast<int>(rates.size()) - 1))];
+      return c;
+    }
+  };
+
+  // 4:4:4 with BP on, ICH on or off, and a rate from the upper half of those
+  // the geometry validates with
+  auto bp_config = [&]() {
+    for (;;) {
+      udc::Config c;
+      c.ycbcr = chance(0.3);
+      c.bp_en = true;
+      c.ich_en = chance(0.5);
+      random_geometry(c, kBpWidest);
+      random_tables(c);
+      const std::vector<int> rates = legal_rates(c);
+      if (rates.empty()) continue;
+      const int upper = static_cast<int>(rates.size()) / 2;
+      c.bpp16 = rates[static_cast<size_t>(pick(upper, static_cast<int>(rates.size()) - 1))];
+      return c;
+    }
+  };
+
   auto random_config = [&]() {
+    if (draw == RandomDraw::Chroma) return chroma_config();
+    if (draw == RandomDraw::Bp) return bp_config();
     for (;;) {
       udc::Config c;
       const int bpcs[3] = {8, 10, 12};
@@ -483,20 +569,7 @@ RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, 
       c.pic_height = c.slice_height * pick(1, 2);
       c.bpp16 = pick(96, 192);
       c.gap = chance(0.5) ? 0 : pick(1, 64);
-      const int qp_max = 2 * (c.bpc - 1);
-      int q = 0;
-      for (int i = 0; i < udc::kQpTableEntries; ++i) {
-        q = std::min(qp_max + 2, q + pick(0, 3));
-        c.qp_table[i] = q;
-      }
-      int t = 0;
-      for (int i = 0; i < udc::kNumThresholds; ++i) {
-        t = std::min(255, t + pick(0, 30));
-        c.thresh_frac[i] = t;
-      }
-      c.flat_qp = pick(0, qp_max);
-      c.flat_threshold = pick(0, 8);
-      c.first_line_offset = pick(-3, 3);
+      random_tables(c);
       udc::Derived drv;
       if (udc::derive(c, drv) == udc::Status::Ok) return c;
     }
@@ -504,20 +577,23 @@ RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, 
 
   RunSpec r;
   r.label = "seed " + std::to_string(seed);
+  const bool tool_turns = draw == RandomDraw::Plain || draw == RandomDraw::Formats;
   r.configs.push_back(random_config());
-  add_tools(r.configs.back());
+  if (tool_turns) add_tools(r.configs.back());
   const int frames = pick(1, 2);
   for (int f = 0; f < frames; ++f) {
     if (f > 0 && chance(0.5)) {
       r.configs.push_back(random_config());
-      add_tools(r.configs.back());
+      if (tool_turns) add_tools(r.configs.back());
     }
     FrameSpec fs;
     fs.image = general.empty() ? "" : general[pick(0, static_cast<int>(general.size()) - 1)];
     fs.cfg = static_cast<int>(r.configs.size()) - 1;
     fs.commit_before = f == 0 || fs.cfg != r.frames.back().cfg;
     const udc::Config& c = r.configs[static_cast<size_t>(fs.cfg)];
-    if (c.ich_en || c.bp_en) {
+    if (draw == RandomDraw::Bp && !repeat_images.empty()) {
+      fs.image = tool_image(repeat_images);
+    } else if (c.ich_en || c.bp_en) {
       const int kind = tool_pick(0, 9);
       if (kind < 7 && !repeat_images.empty()) fs.image = tool_image(repeat_images);
       else if (kind < 8 && !few_colour_images.empty()) fs.image = tool_image(few_colour_images);

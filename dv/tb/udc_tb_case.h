@@ -106,9 +106,13 @@ CaseSpec read_case(const std::string& path, const std::vector<std::string>& corp
 // Configuration keys shared by case files and procedures
 void apply_config_key(udc::Config& cfg, const std::string& key, const std::string& value);
 
-// Random run of a seed; formats adds 4:2:2, 4:2:0, ICH and BP to the draw.
-// ICH and BP go on together in every other 4:4:4 set of a case, from its
-// first, and tools_next carries the turn from one run to the next.
-RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, bool formats, bool& tools_next);
+// Draws of a random run: 4:4:4 only, every format, 4:2:2 and 4:2:0 only, or
+// 4:4:4 with BP on at the upper rates
+enum class RandomDraw { Plain, Formats, Chroma, Bp };
+
+// Random run of a seed. In the plain and formats draws ICH and BP go on
+// together in every other 4:4:4 set of a case, from its first, and
+// tools_next carries the turn from one run to the next.
+RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, RandomDraw draw, bool& tools_next);
 
 }  // namespace udc_tb
