@@ -427,8 +427,8 @@ const std::vector<std::string> kFewColourImages = {"palette"};
 const std::vector<std::string> kDirectedImages = {"extremes"};
 
 // Widest picture of the chroma and BP draws, kept small for the CPU time of make test
-constexpr int kChromaWidest = 512;
-constexpr int kBpWidest = 512;
+constexpr int kChromaWidest = 1024;
+constexpr int kBpWidest = 1024;
 
 bool listed(const std::vector<std::string>& list, const std::string& name) {
   return std::find(list.begin(), list.end(), name) != list.end();
