@@ -87,9 +87,9 @@ state before it is written. ``make test`` runs ``reset_first_cycle``,
 about 50 CPU seconds.
 
 Tests are the case files in ``dv/tests/cases`` plus random seeds and the
-unit tests. ``make test`` runs 118 cases, the model self-test and 49 unit
+unit tests. ``make test`` runs 124 cases, the model self-test and 49 unit
 scenarios (8 of ``unit/rc``, 13 of ``unit/loop``, 12 of ``unit/smux``, 7 of
-``unit/ich`` and 9 of ``unit/bp``), 168 tests in all. ``random_1`` to
+``unit/ich`` and 9 of ``unit/bp``), 174 tests in all. ``random_1`` to
 ``random_4`` draw 4:4:4, and ``random_formats_1`` to ``random_formats_4``
 also draw 4:2:2 and 4:2:0 and, in 4:4:4, ICH and BP
 each on or off. In both kinds every other 4:4:4 set of a case has ICH and BP
@@ -99,7 +99,14 @@ that repeat with a period of 3 to 32 pixels in seven draws of ten, from a
 five-colour frame (``palette``) in one, and from the rest of the corpus in two.
 In ``repeat_lines`` the period changes on every line and in ``repeat_bands``
 every four lines, with a phase that moves on every line. Both mix full-range,
-reduced-range and noisy lines. Three runs in ten start with a copy of their first frame that a
+reduced-range and noisy lines.
+``random_chroma_1`` to ``random_chroma_4`` (``random 3 chroma``) draw only
+4:2:2 and 4:2:0 YCbCr sets, and ``random_bp_1`` and ``random_bp_2``
+(``random 3 bp``) only 4:4:4 sets with BP on and ICH on or off, whose frames
+all take repeating lines. These two draws take the rate from the values the
+drawn geometry validates with, the BP draw from the upper half of them, so a
+draw is redrawn only when no rate fits. Slices of two or more columns start
+at 32 pixels there. Three runs in ten start with a copy of their first frame that a
 reset cuts at a drawn line. The tools, their content and the resets draw from
 a generator of their own, so the rest of a seed's draw does not depend on
 them. A random case prints its coded frames with ICH and BP on and the ICH and

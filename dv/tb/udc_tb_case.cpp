@@ -426,9 +426,8 @@ const std::vector<std::string> kFewColourImages = {"palette"};
 // Frames added for directed cases only, so that the random draws keep their content
 const std::vector<std::string> kDirectedImages = {"extremes"};
 
-// Widest picture of the chroma and BP draws, kept small for the CPU time of make test
-constexpr int kChromaWidest = 1024;
-constexpr int kBpWidest = 1024;
+// Widest picture of the chroma and BP draws, as in the other draws, for the CPU time of make test
+constexpr int kWidestPicture = 1024;
 
 bool listed(const std::vector<std::string>& list, const std::string& name) {
   return std::find(list.begin(), list.end(), name) != list.end();
@@ -504,12 +503,12 @@ RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, 
   };
 
   // Geometry within the validation limits. Two or more columns start at 32
-  // pixels, because narrower slices fail code 8 at every rate there.
-  auto random_geometry = [&](udc::Config& c, int widest) {
+  // pixels, because narrower slices fail code 8 at almost every rate there.
+  auto random_geometry = [&](udc::Config& c) {
     const int bpcs[3] = {8, 10, 12};
     c.bpc = bpcs[pick(0, 2)];
     const int m = pick(1, 4);
-    c.slice_width = 4 * pick(m > 1 ? 8 : 4, widest / (4 * m));
+    c.slice_width = 4 * pick(m > 1 ? 8 : 4, kWidestPicture / (4 * m));
     c.pic_width = m * c.slice_width;
     c.slice_height = pick(8, 16);
     c.pic_height = c.slice_height * pick(1, 2);
@@ -522,7 +521,7 @@ RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, 
       udc::Config c;
       c.ycbcr = true;
       c.chroma = chance(0.5) ? udc::kChroma422 : udc::kChroma420;
-      random_geometry(c, kChromaWidest);
+      random_geometry(c);
       random_tables(c);
       const std::vector<int> rates = legal_rates(c);
       if (rates.empty()) continue;
@@ -539,7 +538,7 @@ RunSpec random_run(unsigned seed, const std::vector<std::string>& corpus_names, 
       c.ycbcr = chance(0.3);
       c.bp_en = true;
       c.ich_en = chance(0.5);
-      random_geometry(c, kBpWidest);
+      random_geometry(c);
       random_tables(c);
       const std::vector<int> rates = legal_rates(c);
       if (rates.empty()) continue;
