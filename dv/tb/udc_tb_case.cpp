@@ -426,7 +426,7 @@ const std::vector<std::string> kFewColourImages = {"palette"};
 // Frames added for directed cases only, so that the random draws keep their content
 const std::vector<std::string> kDirectedImages = {"extremes"};
 
-// Widest picture of the chroma and BP draws, as in the other draws, for the CPU time of make test
+// Widest picture of the chroma and bp draws, which the other draws reach as well
 constexpr int kWidestPicture = 1024;
 
 bool listed(const std::vector<std::string>& list, const std::string& name) {
