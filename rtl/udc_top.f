@@ -13,6 +13,9 @@ rtl/udc_ife_deal.sv
 rtl/udc_ife.sv
 rtl/udc_lbuf_lane.sv
 rtl/udc_lbuf.sv
+rtl/udc_pred_bp_pkg.sv
+rtl/udc_pred_bp_search.sv
+rtl/udc_pred_bp_decide.sv
 rtl/udc_pred_bp.sv
 rtl/udc_pred_front.sv
 rtl/udc_pred_loop.sv
