@@ -27,13 +27,49 @@ sources() {
     sed "s|^|$work/$1/|" | tr '\n' ' '
 }
 
+# Each side is flattened, and its top's public wires are listed for the name match.
 {
   for side in gold gate; do
     printf 'read_slang -I %s --top %s %s\n' "$work/$side/rtl" "$top" "$(sources "$side")"
     printf 'prep -top %s\nflatten\nasync2sync\nmemory_map\nopt_clean\n' "$top"
-    printf 'rename %s %s\ndesign -stash %s\n' "$top" "$side" "$side"
+    printf 'rename %s %s\nhierarchy -top %s\n' "$top" "$side" "$side"
+    printf 'tee -q -o %s select -list w:*\n' "$work/$side.wires"
+    printf 'write_rtlil %s\ndesign -reset\n' "$work/$side.il"
   done
-  printf 'design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n'
+} >"$work/flat.ys"
+
+if ! yosys -q -l "$work/flat.log" "$work/flat.ys" >/dev/null 2>&1; then
+  grep -E 'ERROR' "$work/flat.log" | head -20 || true
+  echo "equiv $top FAIL: a side did not elaborate (log $work/flat.log)"
+  exit 1
+fi
+
+# A unit split into parts carries its wires under the part's instance name once flattened.
+# A work tree wire loses its first scope when the rest is a wire at COMMIT and the full name
+# is not, so the flops on both sides meet by name.
+awk '
+  FNR == 1 { side++ }
+  { sub(/^[^\/]*\//, "") }
+  side == 1 { gold[$0] = 1; next }
+  { gate[$0] = 1; order[++n] = $0 }
+  END {
+    for (i = 1; i <= n; i++) {
+      name = order[i]
+      dot = index(name, ".")
+      if (dot == 0 || (name in gold)) continue
+      rest = substr(name, dot + 1)
+      if (!(rest in gold) || (rest in gate) || (rest in taken)) continue
+      taken[rest] = 1
+      printf "rename \\%s \\%s\n", name, rest
+    }
+  }
+' "$work/gold.wires" "$work/gate.wires" >"$work/rename.ys"
+
+{
+  printf 'read_rtlil %s\nread_rtlil %s\n' "$work/gold.il" "$work/gate.il"
+  printf 'cd gate\n'
+  cat "$work/rename.ys"
+  printf 'cd ..\n'
   printf 'equiv_make gold gate equiv\nhierarchy -top equiv\n'
   printf 'equiv_simple -seq 2\nequiv_induct -seq 2\nequiv_status -assert\n'
 } >"$work/equiv.ys"
