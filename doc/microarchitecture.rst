@@ -338,6 +338,37 @@ neighbour, in place of the BP reference the front end selected. That mux is
 the only addition to the loop's first cycle. The same registered flag clears the
 predicted size of a BP group's units (``pse = 0``) beside the line-start clear.
 
+The unit is two parts, so that each can be laid out on its own. The search
+part (``udc_pred_bp_search``) holds the group register, the step control, the
+source history, the differences and costs of the vectors and the running
+minimum. The decision part (``udc_pred_bp_decide``) holds the window, the MAP
+residuals, the estimate terms, the decision with its run flops, the parity
+slots and the output register. ``udc_pred_bp`` only connects them, and its
+flops and paths are those of the single module it replaces. Both parts take
+the group port and each decodes the group's set from it. Shared widths, the
+cost types and the compressor are in ``udc_pred_bp_pkg``. Every signal from
+the search to the decision leaves a flop, and none goes the other way:
+
+=================================  =====  =================  ==========================================
+Signal                             Width  Source flop        Destination
+=================================  =====  =================  ==========================================
+``search_decide_cand_q3``          126    ``cand_q3``        candidate estimates, ``won_q``, ``slot_q``
+``search_decide_pix_q1``           117    ``pix_q1``         MAP residuals
+``search_decide_hist_left_q``      39     ``hist_q[2]``      MAP residuals
+``search_decide_first_line_q1``    1      ``first_line_q1``  MAP residuals
+``search_decide_ycbcr_q1``         1      ``ycbcr_q1``       estimate terms
+``search_decide_any_allowed_q1``   1      ``allowed_q1[0]``  ``any_allowed_q4``
+``search_decide_parity_q1``        1      ``parity_q1``      ``parity_q4``
+``search_decide_last_step_q``      1      ``step_q[2]``      enable of ``map_diff_q4``
+``search_decide_last_min_step_q``  1      ``min_step_q[2]``  ``map_bits_q5``, ``done_q5``
+=================================  =====  =================  ==========================================
+
+``make synth`` gives 27,921 cells for the search part and 9,077 for the
+decision part. The decision part's worst path (+326 ps) starts at
+``search_decide_cand_q3``, which its own run times from the unit's input delay
+in place of the clock-to-output delay of ``cand_q3``. Neither part has a
+layout yet.
+
 Index colour history
 ~~~~~~~~~~~~~~~~~~~~
 
