@@ -111,8 +111,9 @@ module udc_pred_bp_decide
 
   // MAP COST
   // The window is registered as it arrives and used at the last step, when the left neighbour
-  // x(i - 1) is entry 2 of the source history. For pixel j, b is window entry j + 2 and cc is entry j + 1. x - P is
-  // x - a, x - b or x - b + cc - a, as in the loop, and fits 13 bits and a sign.
+  // x(i - 1) is entry 2 of the source history. For pixel j, b is window entry j + 2 and cc is
+  // entry j + 1. x - P is x - a, x - b or x - b + cc - a, as in the loop, and fits 13 bits and
+  // a sign.
   udc_pixel_t [ GroupPix:0]               window_q3;
   largest_t   [NumComp-1:0][GroupPix-1:0] map_diff_d4;
   largest_t   [NumComp-1:0][GroupPix-1:0] map_diff_q4;
@@ -152,7 +153,8 @@ module udc_pred_bp_decide
 
         a_gt_b = a > b;
         a_lt_b = a < b;
-        pick_left = search_decide_first_line_q1 || ((corner > b) && !a_gt_b) || ((corner < b) && !a_lt_b);
+        pick_left = search_decide_first_line_q1 || ((corner > b) && !a_gt_b) ||
+            ((corner < b) && !a_lt_b);
         pick_above = ((corner > a) && a_gt_b) || ((corner < a) && a_lt_b);
         if (pick_left) begin
           resid = TermW'(x) - TermW'(a);
@@ -276,7 +278,8 @@ module udc_pred_bp_decide
   end
 
   assign pick_d6 = search_decide_cand_q3[1].rank < search_decide_cand_q3[0].rank;
-  assign best_code_d6 = pick_d6 ? search_decide_cand_q3[1].rank.code : search_decide_cand_q3[0].rank.code;
+  assign best_code_d6 = pick_d6 ? search_decide_cand_q3[1].rank.code :
+      search_decide_cand_q3[0].rank.code;
   assign won_d6 = any_allowed_q4 && cand_won_d6[pick_d6];
   assign use_d6 = any_allowed_q4 && cand_use_d6[pick_d6];
   assign slot_write_d6.use_bp = use_d6;
