@@ -1,4 +1,4 @@
-// Bound checker of udc_lbuf: window pick and timing, and the components a group writes.
+// Bound checker of udc_lbuf: window pick and timing, write-back deadline and components.
 module udc_lbuf_chk
   import udc_pkg::*;
 #(
@@ -150,7 +150,99 @@ module udc_lbuf_chk
     pred_lbuf_wr_valid |-> write_end < write_width)
   else $error("write beyond the slice width");
 
+  // WRITE-BACK DEADLINE
+  // Groups in flight are queued with their arrival cycle and slice width, and every write-back
+  // must be the oldest of them. It comes at the loop exit, and no later than L - 8 cycles
+  // after the issue, which is CoreInLatency before the group reaches the line store.
+  localparam int unsigned WriteBackLatency = PredEntryLatency + PredLoopCycles;
+  localparam int unsigned WriteBackMargin = 8;
+  localparam int unsigned PendingDepth = 8;
+  localparam int unsigned PendingW = $clog2(PendingDepth);
+  localparam int unsigned CycleW = 32;
+
+  typedef struct packed {
+    udc_gtag_t              tag;
+    logic [CycleW-1:0]      arrival;
+    logic [SliceWidthW-1:0] width;
+  } pending_t;
+
+  pending_t [PendingDepth-1:0] pending_q;
+  logic     [    PendingW-1:0] pending_head_q;
+  logic     [    PendingW-1:0] pending_tail_q;
+  logic     [      PendingW:0] pending_count_q;
+  logic     [      CycleW-1:0] cycle_q;
+  logic                        pending_pop;
+  pending_t                    head;
+  logic     [      CycleW-1:0] head_age;
+  logic     [      CycleW-1:0] head_deadline;  // cycles after arrival
+
+  assign pending_pop = pred_lbuf_wr_valid && (pending_count_q != '0);
+  assign head = pending_q[pending_head_q];
+  assign head_age = cycle_q - head.arrival;
+  assign head_deadline = CycleW'(head.width) - CycleW'(WriteBackMargin + CoreInLatency);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q         <= '0;
+      pending_head_q  <= '0;
+      pending_tail_q  <= '0;
+      pending_count_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + CycleW'(1);
+      if (ife_lbuf_group_valid) begin
+        pending_tail_q <= pending_tail_q + PendingW'(1);
+      end
+      if (pending_pop) begin
+        pending_head_q <= pending_head_q + PendingW'(1);
+      end
+      if (ife_lbuf_group_valid || pending_pop) begin
+        pending_count_q <= pending_count_q + (PendingW + 1)'(ife_lbuf_group_valid) -
+            (PendingW + 1)'(pending_pop);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ife_lbuf_group_valid) begin
+      pending_q[pending_tail_q].tag     <= ife_lbuf_group_tag;
+      pending_q[pending_tail_q].arrival <= cycle_q;
+      pending_q[pending_tail_q].width   <= group_cfg.slice_width;
+    end
+  end
+
+  pending_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pending_count_q <= (PendingW + 1)'(PendingDepth))
+  else $error("more groups in flight to the write-back than the loop holds");
+
+  write_back_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pred_lbuf_wr_valid |-> pending_count_q != '0 && pred_lbuf_wr_tag == head.tag)
+  else $error("write-back is not of the oldest group in flight");
+
+  write_back_exit_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pred_lbuf_wr_valid |-> head_age == CycleW'(WriteBackLatency))
+  else
+    $error(
+        "write-back %0d cycles after its group, the loop exit is %0d", head_age, WriteBackLatency
+    );
+
+  write_back_deadline_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pending_count_q != '0 |-> head_age + CycleW'(!pred_lbuf_wr_valid) <= head_deadline)
+  else
+    $error(
+        "no write-back of line %0d group %0d by its deadline, L - 8 cycles after issue",
+        head.tag.line,
+        head.tag.group
+    );
+
   // COVERAGE
+  write_back_at_deadline_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+    pending_pop && head_age == head_deadline);
+
   chroma_write_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
     pred_lbuf_wr_valid && write_comp == 3'b101);
