@@ -683,8 +683,7 @@ at most 8 (``flight_a``), that only a slice's first group waits
 (``wait_slice_first_a``), and that a waiting group is taken unchanged in the
 next cycle (``wait_kept_a``). The smux latency and the store cycle are taken
 from the table and are not checked by these assertions. A window of 20 cycles
-can no longer hold more issues than the budget, so the cover
-``wait_window_over_c`` of the rate buffer's checker cannot be reached.
+can no longer hold more issues than the budget.
 
 Packetizer
 ~~~~~~~~~~

@@ -396,16 +396,22 @@ Cover point                        ``ec_slice_end_carry``  Other cases run
                                                            slices)
 ``flight_near_c`` (7 in flight)    every run               every run but those
                                                            of ``random_1``
-``wait_window_over_c``             0                       0
 =================================  ======================  ====================
 
 The other cases are ``rbuf_drb_timeline``, ``rbuf_smaller_drb``,
 ``stall_margin``, ``chroma_420`` and ``random_1``. Eight groups in flight, the
 budget's ``FlightIssued``, were reached only outside a wait, in the narrow
-slices of ``rbuf_smaller_drb``, and ``flight_a`` held. ``FlightIssued`` is
-counted over the 20-cycle window of a group that waits, so
-``wait_window_over_c`` can no longer be reached. ``wait_slice_first_a`` and
+slices of ``rbuf_smaller_drb``, and ``flight_a`` held. ``wait_slice_first_a`` and
 ``wait_kept_a`` held in every wait.
+
+The rate buffer's checker had a cover of more loop exits in the 20-cycle
+window of a waiting group than the budget. It was written when the budget
+was counted over the shorter window, and we removed it because the situation
+can no longer arise. ``FlightIssued`` is now counted over the 20-cycle window
+from the densest cadence, a short gap, five full gaps and a short gap (8
+issues in 18 cycles), and a ninth issue needs a full gap more, 21 cycles in
+all. The budget reached inside a wait would be ``flight_full_c`` of the
+entropy coder's checker, which counts the wait.
 
 Corner cases
 ~~~~~~~~~~~~

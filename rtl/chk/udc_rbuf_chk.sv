@@ -94,7 +94,7 @@ module udc_rbuf_chk
 );
 
   localparam int IdleSlotCycles = 3;
-  localparam int FlightCountW = $clog2(FlightWaitWindow + 1);
+  localparam int FlightCountW = $clog2(FlightWindow + 1);
   localparam int SramBytes = RbufBits / 8;
   localparam int SliceByteW = SliceBitsW - 3;
 
@@ -320,17 +320,17 @@ module udc_rbuf_chk
   // the mux request its lengths trigger. A group leaves the loop a fixed time
   // after its issue, so the bound holds when no FlightWindow consecutive
   // cycles carry more loop exits than that. A group that waits behind a carry
-  // has a window one cycle longer, and the entropy coder's checker counts the
-  // groups in flight from the lengths themselves (flight_a).
-  logic [FlightWaitWindow-2:0] exit_history_q;
-  logic [    FlightCountW-1:0] exits_in_window;
-  logic [    FlightCountW-1:0] exits_in_wait_window;
+  // has a window one cycle longer, which the front end's cadence fills with no
+  // more issues (FlightIssued is counted over it), and the entropy coder's
+  // checker counts the groups in flight from the lengths themselves (flight_a).
+  logic [FlightWindow-2:0] exit_history_q;
+  logic [FlightCountW-1:0] exits_in_window;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exit_history_q <= '0;
     end else begin
-      exit_history_q <= {exit_history_q[FlightWaitWindow-3:0], pred_rbuf_slot_valid};
+      exit_history_q <= {exit_history_q[FlightWindow-3:0], pred_rbuf_slot_valid};
     end
   end
 
@@ -340,8 +340,6 @@ module udc_rbuf_chk
       exits_in_window = exits_in_window + FlightCountW'(exit_history_q[cycle]);
     end
   end
-
-  assign exits_in_wait_window = exits_in_window + FlightCountW'(exit_history_q[FlightWaitWindow-2]);
 
   flight_bound_a :
   assert property (@(posedge clk) disable iff (!checking)
@@ -396,12 +394,6 @@ module udc_rbuf_chk
   flight_window_full_c :
   cover property (@(posedge clk) disable iff (!checking)
       exits_in_window == FlightCountW'(FlightIssued));
-
-  // More exits than the budget in a window one cycle longer is harmless unless
-  // its first group waited behind a carry (flight_a).
-  wait_window_over_c :
-  cover property (@(posedge clk) disable iff (!checking)
-      exits_in_wait_window > FlightCountW'(FlightIssued));
 
 endmodule
 
