@@ -481,8 +481,7 @@ specification. Each changed the specification as stated.
      - Fullness is ``C(n) - R(n - K)`` and starts at 0; the guard holds the
        first groups to the rate.
      - ``unit/rc`` (QP and stuffing of every group against the model),
-       ``corpus_8bpp`` (PSNR, printed against a 40 dB target that fails no
-       test)
+       ``corpus_8bpp`` (fails when the mean PSNR of a run is below 40 dB)
    * - B6
      - The lag budget assumed a quarter chunk of interleave backlog per
        earlier column; with m = 2 and 3 the real backlog is larger, so
@@ -504,7 +503,7 @@ specification. Each changed the specification as stated.
        smallest valid ``K`` so that ``D`` and ``lag`` keep their values and
        no configuration stops validating; ``J`` is in the header.
      - ``cfg_derive_sweep``, ``unit/rc``, every latency test,
-       ``corpus_8bpp`` (PSNR, printed only)
+       ``corpus_8bpp`` (mean PSNR of at least 40 dB)
    * - B8
      - After a set change to a much smaller lag budget, the rate buffer's
        stop compared the previous frame's interleave backlog with the new

@@ -73,7 +73,8 @@ vectors), the groups for which the model encoder chose BP below ``QPbp``, and
 the PSNR of the model encoder's own bits for the same set with BP off, decoded
 by the model. A run can state BP targets on its ``measure psnr`` line
 (``bp_gain``, ``bp_above``, ``bp_share``, ``bp_mean``, ``bp_loss``), and a
-missed target fails the test. The design is built
+missed target fails the test. A PSNR target (``target=``) fails the test when
+the mean PSNR of the run's frames that are not lossless is below it. The design is built
 with its bound checkers, assertions on and a random initial state. An
 assertion failure fails its test.
 

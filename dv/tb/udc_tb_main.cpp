@@ -236,6 +236,37 @@ std::vector<std::string> bp_target_misses(const std::vector<udc_tb::PsnrFigure>&
   return missed;
 }
 
+// Mean PSNR of each run with a target, over its frames that are not lossless
+std::vector<std::string> psnr_target_misses(const std::vector<udc_tb::PsnrFigure>& psnr) {
+  struct Sums {
+    double sum = 0;
+    int finite = 0;
+    int frames = 0;
+    double target = 0;
+  };
+  std::map<std::string, Sums> runs;
+  for (const udc_tb::PsnrFigure& p : psnr) {
+    if (p.target <= 0) continue;
+    Sums& sums = runs[p.run];
+    sums.target = std::max(sums.target, p.target);
+    ++sums.frames;
+    if (std::isinf(p.psnr)) continue;
+    sums.sum += p.psnr;
+    ++sums.finite;
+  }
+  std::vector<std::string> missed;
+  for (const auto& kv : runs) {
+    const Sums& sums = kv.second;
+    if (sums.finite == 0) continue;
+    const double mean = sums.sum / sums.finite;
+    if (!(mean >= sums.target))
+      missed.push_back("[" + kv.first + "] mean " + fixed(mean, 2) + " dB over " + std::to_string(sums.finite) +
+                       " finite of " + std::to_string(sums.frames) + " frames, target at least " +
+                       fixed(sums.target, 2));
+  }
+  return missed;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -372,8 +403,9 @@ int main(int argc, char** argv) {
     pass = false;
   }
   const std::vector<std::string> missed = bp_target_misses(psnr);
+  const std::vector<std::string> psnr_missed = psnr_target_misses(psnr);
   const bool pass_before_targets = pass;
-  if (!missed.empty()) pass = false;
+  if (!missed.empty() || !psnr_missed.empty()) pass = false;
 
   std::ostringstream line;
   line << "RESULT " << name << " " << (pass ? "PASS" : "FAIL");
@@ -388,6 +420,8 @@ int main(int argc, char** argv) {
   }
   if (!timeline_failure.empty()) {
     line << " first: " << timeline_failure;
+  } else if (pass_before_targets && !psnr_missed.empty()) {
+    line << " first: PSNR target missed, " << psnr_missed.front();
   } else if (pass_before_targets && !missed.empty()) {
     line << " first: BP target missed, " << missed.front();
   } else if (!pass) {
@@ -481,6 +515,8 @@ int main(int argc, char** argv) {
                   name.c_str(), kv.first.c_str(), m.off_finite, m.frames,
                   m.off_finite ? fixed(m.off_sum / m.off_finite, 2).c_str() : "inf");
   }
+  for (const std::string& text : psnr_missed)
+    std::printf("MEASURE %s PSNR target missed: %s\n", name.c_str(), text.c_str());
   for (const std::string& text : missed) std::printf("MEASURE %s BP target missed: %s\n", name.c_str(), text.c_str());
   return pass ? 0 : 1;
 }
