@@ -1120,6 +1120,21 @@ units, never in ``rtl/``:
   earlier scenarios of ``unit/smux`` passed, because none of them reached that
   case, and so did ``mux_record_race``. ``mux_tail_pairs`` failed
   ``mux_order_a`` at cycle 984.
+* The line store's write-back two cycles late, from two flops on
+  ``pred_lbuf_wr_*`` in front of ``udc_lbuf`` in a scratch copy of
+  ``udc_slice_core`` (``dv/run_tests.sh --rtl`` on the copy). The line store's
+  checker asserts that every write-back is of the oldest group in flight
+  (``write_back_order_a``), that it comes at the loop exit, 7 cycles after the
+  group reaches the line store (``write_back_exit_a``), and that it comes no
+  later than ``L - 8`` cycles after the issue (``write_back_deadline_a``). At
+  ``L = 16`` the loop exit falls on the deadline, and
+  ``write_back_at_deadline_c`` held for all 288 groups of ``latency_l16``.
+  ``latency_l16`` and ``chroma422_l16`` failed ``write_back_deadline_a`` on
+  the first group, and ``latency_l1024``, ``chroma_420``, ``line_store_spill``
+  and ``reset_mid_traffic`` failed ``write_back_exit_a``. ``latency_l16``
+  also failed the existing ``window_words_a``. The bytes of
+  ``chroma422_l16`` still equalled the model's and no other assertion failed
+  there, so before these assertions that case passed with the fault.
 
 Coverage
 --------
