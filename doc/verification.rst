@@ -73,7 +73,8 @@ vectors), the groups for which the model encoder chose BP below ``QPbp``, and
 the PSNR of the model encoder's own bits for the same set with BP off, decoded
 by the model. A run can state BP targets on its ``measure psnr`` line
 (``bp_gain``, ``bp_above``, ``bp_share``, ``bp_mean``, ``bp_loss``), and a
-missed target fails the test. The design is built
+missed target fails the test. A PSNR target (``target=``) fails the test when
+the mean PSNR of the run's frames that are not lossless is below it. The design is built
 with its bound checkers, assertions on and a random initial state. An
 assertion failure fails its test.
 
@@ -403,16 +404,22 @@ Cover point                        ``ec_slice_end_carry``  Other cases run
                                                            slices)
 ``flight_near_c`` (7 in flight)    every run               every run but those
                                                            of ``random_1``
-``wait_window_over_c``             0                       0
 =================================  ======================  ====================
 
 The other cases are ``rbuf_drb_timeline``, ``rbuf_smaller_drb``,
 ``stall_margin``, ``chroma_420`` and ``random_1``. Eight groups in flight, the
 budget's ``FlightIssued``, were reached only outside a wait, in the narrow
-slices of ``rbuf_smaller_drb``, and ``flight_a`` held. ``FlightIssued`` is
-counted over the 20-cycle window of a group that waits, so
-``wait_window_over_c`` can no longer be reached. ``wait_slice_first_a`` and
+slices of ``rbuf_smaller_drb``, and ``flight_a`` held. ``wait_slice_first_a`` and
 ``wait_kept_a`` held in every wait.
+
+The rate buffer's checker had a cover of more loop exits in the 20-cycle
+window of a waiting group than the budget. It was written when the budget
+was counted over the shorter window, and we removed it because the situation
+can no longer arise. ``FlightIssued`` is now counted over the 20-cycle window
+from the densest cadence, a short gap, five full gaps and a short gap (8
+issues in 18 cycles), and a ninth issue needs a full gap more, 21 cycles in
+all. The budget reached inside a wait would be ``flight_full_c`` of the
+entropy coder's checker, which counts the wait.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -1120,6 +1127,21 @@ units, never in ``rtl/``:
   earlier scenarios of ``unit/smux`` passed, because none of them reached that
   case, and so did ``mux_record_race``. ``mux_tail_pairs`` failed
   ``mux_order_a`` at cycle 984.
+* The line store's write-back two cycles late, from two flops on
+  ``pred_lbuf_wr_*`` in front of ``udc_lbuf`` in a scratch copy of
+  ``udc_slice_core`` (``dv/run_tests.sh --rtl`` on the copy). The line store's
+  checker asserts that every write-back is of the oldest group in flight
+  (``write_back_order_a``), that it comes at the loop exit, 7 cycles after the
+  group reaches the line store (``write_back_exit_a``), and that it comes no
+  later than ``L - 8`` cycles after the issue (``write_back_deadline_a``). At
+  ``L = 16`` the loop exit falls on the deadline, and
+  ``write_back_at_deadline_c`` held for all 288 groups of ``latency_l16``.
+  ``latency_l16`` and ``chroma422_l16`` failed ``write_back_deadline_a`` on
+  the first group, and ``latency_l1024``, ``chroma_420``, ``line_store_spill``
+  and ``reset_mid_traffic`` failed ``write_back_exit_a``. ``latency_l16``
+  also failed the existing ``window_words_a``. The bytes of
+  ``chroma422_l16`` still equalled the model's and no other assertion failed
+  there, so before these assertions that case passed with the fault.
 
 Coverage
 --------
