@@ -160,6 +160,14 @@ module udc_pred_bp_equiv
     end
   end
 
+`ifdef COVER
+  // REACH
+  always_comb begin
+    cover (qp_seen_q && new_u.min_step_q[GroupPix-1]);
+    cover (new_valid && new_dec.use_bp);
+  end
+`endif
+
   // MAP terms are those of the last QP.
   always_comb begin
     if (qp_seen_q) begin
