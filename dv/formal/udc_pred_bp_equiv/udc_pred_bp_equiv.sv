@@ -90,11 +90,11 @@ module udc_pred_bp_equiv
   end
 
   // QP BEFORE THE FIRST MAP ESTIMATE
-  // The MAP estimate registers hold no terms until a QP has arrived, and the two versions
-  // may read such a value differently, so the first group's QP is assumed to come before its
-  // last step, as the rate controller's timing gives.
-  logic                              qp_seen_q = 1'b0;
-  logic [NumComp-1:0][ShiftW-1:0]    shift_q;
+  // Until a QP arrives, the MAP estimate terms hold power-up values, which the two versions
+  // read differently. The first QP is assumed to arrive before the first group's last step,
+  // as the QP of every group does.
+  logic                           qp_seen_q = 1'b0;
+  logic [NumComp-1:0][ShiftW-1:0] shift_q;
 
   always_ff @(posedge clk) begin
     if (rc_bp_qp_valid) begin
