@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Checks that udc_pred_bp at two commits behaves the same from reset, run by hand and not by make formal.
+# The newer side must be the unit as one module (6b9d930, the last before its split into parts).
 set -uo pipefail
 
 old=${1:-ae444cd}
-new=${2:-HEAD}
+new=${2:-6b9d930}
 tasks=${3:-prove cover}
 here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
 root=$(cd "$here/../../.." && pwd)
