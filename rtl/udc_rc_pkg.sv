@@ -26,36 +26,12 @@ package udc_rc_pkg;
 
   // Cycles from a set's load strobe to the first cycle in which its derived values are current.
   // The strobe comes a cycle after the write, so this must stay below CfgSettleCycles.
-  localparam int unsigned SetLoadCycles = 3;
+  localparam int unsigned SetLoadCycles = 2;
 
   localparam rc_head_t SatMax = rc_head_t'((1 << (SatW - 1)) - 1);
   localparam rc_head_t SatMin = -rc_head_t'(1 << (SatW - 1));
 
-  // Fields of a set that the controller reads, copied from cfg_sets with no logic ahead of the
-  // load enable.
-  typedef struct packed {
-    logic [QpTableEntries-1:0][QpW-1:0]    qp_table;
-    logic signed [QpW-1:0]                 first_line_offset;
-    logic [QpW-1:0]                        qp_max;
-    logic [QpW-1:0]                        flat_qp;
-    logic [NumThresholds-1:0][BufferW-1:0] thresh;
-    logic [2:0]                            slice_cols;
-    logic [BpcW-1:0]                       bpc;
-    udc_chroma_e                           chroma;
-    logic [PicHeightW-1:0]                 pic_height;
-    logic [SliceHeightW-1:0]               slice_height;
-    logic [GroupW-1:0]                     groups;
-    logic [SliceGroupW-1:0]                slice_groups;
-    logic [SliceBitsW-1:0]                 slice_bits;
-    logic [ChunkW-1:0]                     chunk_size;
-    logic [ReserveW-1:0]                   mux_reserve;
-    logic [DelayW-1:0]                     removal_delay;
-    logic [CreditW-1:0]                    credit;
-    logic [RateQW-1:0]                     rate_q;
-    logic [GroupW-1:0]                     rate_r;
-  } rc_raw_t;
-
-  // Values formed from the raw copy one cycle later: the floors and budgets that take only
+  // Values formed from a set on its load strobe: the floors and budgets that take only
   // compares, shifts and adds of its fields.
   typedef struct packed {
     logic [QpTableEntries-1:0][QpW-1:0] table_norm;
@@ -69,7 +45,7 @@ package udc_rc_pkg;
     rc_bits_t                           line_room;
   } rc_formed_t;
 
-  // A set as the controller reads it, the raw fields beside the formed values.
+  // A set as the controller reads it, the port copy's fields beside the formed values.
   typedef struct packed {
     logic [QpTableEntries-1:0][QpW-1:0]    table_norm;         // min(qp_table, QPmax)
     logic signed [QpW-1:0]                 first_line_offset;

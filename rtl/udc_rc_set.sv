@@ -1,4 +1,4 @@
-// Rate controller set registers: each set's raw fields and the values formed and derived from them.
+// Rate controller set registers: the values formed and derived from each set.
 module udc_rc_set
   import udc_pkg::*;
   import udc_rc_pkg::*;
@@ -18,33 +18,7 @@ module udc_rc_set
 
   // FUNCTIONS
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic rc_raw_t copy_raw(input udc_cfg_t cfg);
-    rc_raw_t result;
-    result.qp_table          = cfg.qp_table;
-    result.first_line_offset = cfg.first_line_offset;
-    result.qp_max            = cfg.qp_max;
-    result.flat_qp           = cfg.flat_qp;
-    result.thresh            = cfg.thresh;
-    result.slice_cols        = cfg.slice_cols;
-    result.bpc               = cfg.bpc;
-    result.chroma            = cfg.chroma;
-    result.pic_height        = cfg.pic_height;
-    result.slice_height      = cfg.slice_height;
-    result.groups            = cfg.groups;
-    result.slice_groups      = cfg.slice_groups;
-    result.slice_bits        = cfg.slice_bits;
-    result.chunk_size        = cfg.chunk_size;
-    result.mux_reserve       = cfg.mux_reserve;
-    result.removal_delay     = cfg.removal_delay;
-    result.credit            = cfg.credit;
-    result.rate_q            = cfg.rate_q;
-    result.rate_r            = cfg.rate_r;
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic rc_formed_t form(input rc_raw_t cfg);
+  function automatic rc_formed_t form(input udc_cfg_t cfg);
     rc_formed_t                   result;
     logic       [SliceGroupW+4:0] groups_total;
     logic       [SliceGroupW+4:0] odd_lines;
@@ -93,30 +67,30 @@ module udc_rc_set
   /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic rc_set_t view(input rc_raw_t raw, input rc_formed_t formed);
+  function automatic rc_set_t view(input udc_cfg_t cfg, input rc_formed_t formed);
     rc_set_t result;
     result.table_norm        = formed.table_norm;
-    result.first_line_offset = raw.first_line_offset;
-    result.qp_max            = raw.qp_max;
-    result.flat_qp           = raw.flat_qp;
-    result.thresh            = raw.thresh;
+    result.first_line_offset = cfg.first_line_offset;
+    result.qp_max            = cfg.qp_max;
+    result.flat_qp           = cfg.flat_qp;
+    result.thresh            = cfg.thresh;
     result.start_flags       = formed.start_flags;
     result.multi_col         = formed.multi_col;
     result.odd_last_row      = formed.odd_last_row;
     result.single_row        = formed.single_row;
-    result.bpc               = raw.bpc;
-    result.chroma            = raw.chroma;
-    result.pic_height        = raw.pic_height;
-    result.slice_height      = raw.slice_height;
-    result.groups            = raw.groups;
+    result.bpc               = cfg.bpc;
+    result.chroma            = cfg.chroma;
+    result.pic_height        = cfg.pic_height;
+    result.slice_height      = cfg.slice_height;
+    result.groups            = cfg.groups;
     result.room_base         = formed.room_base;
     result.slice_floor       = formed.slice_floor;
     result.unit_floor        = formed.unit_floor;
     result.line_room         = formed.line_room;
-    result.removal_delay     = raw.removal_delay;
-    result.credit            = raw.credit;
-    result.rate_q            = raw.rate_q;
-    result.rate_r            = raw.rate_r;
+    result.removal_delay     = cfg.removal_delay;
+    result.credit            = cfg.credit;
+    result.rate_q            = cfg.rate_q;
+    result.rate_r            = cfg.rate_r;
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -189,12 +163,9 @@ module udc_rc_set
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SET REGISTERS
-  // The raw fields load on the strobe with only the enable ahead of them, because cfg_sets
-  // arrives late at a slice core's port. The formed values load a cycle later and the derived
-  // values a cycle after that, both on the strobe delayed in a flop. A set is written
-  // CfgSettleCycles or more before its first request, which covers the SetLoadCycles here.
-  rc_raw_t     [1:0] raw_d;
-  rc_raw_t     [1:0] raw_q;
+  // The slice core's port copy of each set holds from its load strobe to the next, so the
+  // fields are read from it directly. The formed values load on the strobe and the derived
+  // values a cycle later on the strobe delayed in a flop.
   rc_formed_t  [1:0] formed_d;
   rc_formed_t  [1:0] formed_q;
   rc_derived_t [1:0] derived_d;
@@ -205,39 +176,20 @@ module udc_rc_set
 
   always_comb begin
     for (int set = 0; set < 2; set++) begin
-      raw_d[set]     = copy_raw(cfg_sets[set]);
-      formed_d[set]  = form(raw_q[set]);
-      set_q[set]     = view(raw_q[set], formed_q[set]);
+      formed_d[set]  = form(cfg_sets[set]);
+      set_q[set]     = view(cfg_sets[set], formed_q[set]);
       derived_d[set] = derive(set_q[set]);
     end
   end
 
   for (genvar set = 0; set < 2; set++) begin : gen_set
-    logic form_load_q;
     logic derive_load_q;
-
-    // Raw copy
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        raw_q[set] <= '0;
-      end else if (cfg_sets_load[set]) begin
-        raw_q[set] <= raw_d[set];
-      end
-    end
 
     // Formed values
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        form_load_q <= 1'b0;
-      end else if (cfg_sets_load[set] || form_load_q) begin
-        form_load_q <= cfg_sets_load[set];
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
         formed_q[set] <= '0;
-      end else if (form_load_q) begin
+      end else if (cfg_sets_load[set]) begin
         formed_q[set] <= formed_d[set];
       end
     end
@@ -246,8 +198,8 @@ module udc_rc_set
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         derive_load_q <= 1'b0;
-      end else if (form_load_q || derive_load_q) begin
-        derive_load_q <= form_load_q;
+      end else if (cfg_sets_load[set] || derive_load_q) begin
+        derive_load_q <= cfg_sets_load[set];
       end
     end
 

@@ -495,16 +495,13 @@ module udc_rc_formal
       .holds(!rst_n || &counters_terms)
   );
 
-  // Set registers: the raw copy loads in the first cycle after reset, the formed values in the
-  // next and the derived values in the one after
-  logic [2:0] set_copy_terms;
+  // Set registers: the formed values load in the first cycle after reset and the derived values
+  // in the next
+  logic [1:0] set_copy_terms;
 
-  assign set_copy_terms[0] = (settle_q == '0) || ((u_rc.u_set.raw_q == u_rc.u_set.raw_d) &&
-      u_rc.u_set.gen_set[0].form_load_q && u_rc.u_set.gen_set[1].form_load_q);
-  assign set_copy_terms[1] = (settle_q <= SettleW'(1)) ||
-      ((u_rc.u_set.formed_q == u_rc.u_set.formed_d) &&
-       u_rc.u_set.gen_set[0].derive_load_q && u_rc.u_set.gen_set[1].derive_load_q);
-  assign set_copy_terms[2] = (settle_q <= SettleW'(2)) || (u_rc.derived_q == u_rc.u_set.derived_d);
+  assign set_copy_terms[0] = (settle_q == '0) || ((u_rc.u_set.formed_q == u_rc.u_set.formed_d) &&
+      u_rc.u_set.gen_set[0].derive_load_q && u_rc.u_set.gen_set[1].derive_load_q);
+  assign set_copy_terms[1] = (settle_q <= SettleW'(1)) || (u_rc.derived_q == u_rc.u_set.derived_d);
 
   udc_formal_claim #(
       .Prove(Part == 0 || Part == 2)
