@@ -74,8 +74,11 @@ Plan review
      - Power-of-two steps, the line-above and source terms combined before
        the loop, size from a prefix rule, the loop synthesized alone first.
      - ``make synth TOP=udc_pred_loop`` (+578 ps), slow corner, no wire
-       delay. ``make synth TOP=udc_slice_core`` gives +288 ps, within
-       the 282 ps margin, on the rate buffer and not on the loop.
+       delay. ``make synth TOP=udc_slice_core`` gave +288 ps on 83a13bc,
+       within the 282 ps margin, on the rate buffer and not on the loop.
+       The slice core has not been synthesized since the split of
+       ``udc_pred_bp`` and the change of the rate controller's set
+       registers.
    * - R7
      - With fewer than four columns the deal buffer filled to its physical
        size and pixels waited longer than the latency limit.
@@ -102,7 +105,12 @@ Plan review
      - high
      - ``r(k) = floor((k+1)B/G) - floor(kB/G)`` from a quotient and remainder,
        one rule for rate control, drain and model.
-     - ``frac_bpp_l20``, ``random_1`` to ``random_4``
+     - ``latency_l1024`` (the row's case, 8,192 bits over 342 groups with
+       a remainder of 326), ``random_1`` to ``random_4`` (a nonzero
+       remainder in every set drawn). Each compares the bytes with the
+       model encoder and checks the slice size. ``frac_bpp_l20`` does not
+       exercise the remainder, because its 168 bits a line over 7 groups
+       give a whole 24 bits a group.
    * - R10
      - In 4:2:0, line 1 codes Cr and MAP would predict it from line 0, which
        carries no Cr.
@@ -158,7 +166,10 @@ Second review of the plan
        unit, and substream 2 is unused.
      - ``chroma_420``, ``corpus_subsampled``, ``latency_sweep_420`` (one D
        and one timeline), ``random_formats_4``, ``random_formats_23`` and
-       ``random_formats_24`` (one 4:2:0 set each, L = 36, 284 and 256)
+       ``random_formats_24`` (one 4:2:0 set each, L = 36, 284 and 256).
+       ``random_formats_23`` is on the known-issues list for its BP
+       requirement, so ``make test`` reports it as a known failure whatever
+       its 4:2:0 run shows.
    * - S4
      - Blanking between lines stops the drain, so a bit could wait through
        two gaps and miss its deadline.
@@ -182,7 +193,8 @@ the documents were wrong or incomplete (the waited-for pixel of a line's last
 Cb unit, the argument for ``R(n - K) <= cap(n)`` under a smaller ``K``, the
 direction of ``Drb`` after which a slice's bytes are due early, and ``Xs``
 missing from the latency guarantee) and were corrected. The stall margin at
-the smallest lag budget (7,096 bits) was under 45 cycles.
+the smallest lag budget, then given as 7,096 bits (row L3), was under 45
+cycles.
 
 The block-prediction decision was changed later (a bias for the mode bits at
 the QP of group ``n - 2``, entry after two wins with one vector) together with
@@ -426,6 +438,60 @@ the change left wrong.
        (margin 99).
      - ``stall_margin``, ``stall_margin_bp``, ``stall_margin_m2``,
        ``stall_margin_m3``
+
+In this release the rate controller stopped keeping a raw copy of each set.
+It reads the fields from the slice core's port copy, which holds a set from its
+load strobe to the next, and forms its values from that copy on the strobe. The
+formed values are current one cycle after the strobe and the derived values two
+cycles after it, so ``SetLoadCycles`` went from 3 to 2. We worked two cases
+through the port copy in ``udc_slice_core``, ``udc_rc_set``,
+``request_set_loaded_a`` and the set write path of ``udc_cfg``. No fault was
+shown, and the row below records the cases and the checks that cover them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - None shown. Two load strobes of one set reach the controller in
+       cycles ``t`` and ``t + 1``. ``formed_q`` takes the first set at the
+       end of ``t`` and the second at the end of ``t + 1``, so at the end of
+       ``t + 1`` ``derived_q`` loads the second set's fields beside the first
+       set's formed values. That mix holds in ``t + 2`` only, and the derived
+       values are current from ``t + 3``. In the second case ``udc_cfg``
+       writes a set in its bind cycle ``w``, the port copy takes it at the
+       end of ``w + 1`` and shows it with the controller's strobe in
+       ``w + 2``, and the derived values are current from ``w + 4``.
+     - none
+     - None needed. A request in ``t + 1`` or ``t + 2`` fires
+       ``request_set_loaded_a``, which rejects a request within
+       ``SetLoadCycles`` cycles of its set's strobe. Two strobes of one set
+       in consecutive cycles never occur at the top, because a bind sets the
+       set's busy flag and only the packetizer's end of that set's frame
+       clears it. Counted from the port copy's load, a set written exactly
+       ``CfgSettleCycles`` before its first request gives a request at
+       ``w + 5``, one cycle after the derived values are current. Counted
+       from ``udc_cfg``'s write, a request at ``w + 4`` still finds them
+       current, although ``request_set_settled_a`` rejects it. In the design
+       the first request comes at ``w + 6`` at the earliest. The front end's
+       ``settle_a`` asserts that no group of the set is issued before
+       ``w + 4``, the core registers the group at its port, and pred asks
+       for the QP a cycle later.
+     - ``request_set_loaded_a`` in every run. ``unit/rc`` rewrites the sets
+       between frames, mostly with other configurations, checks every QP and
+       stuffing count against the model and fails unless a first request of
+       a rewritten set comes exactly at the settle bound (``w + 5``). It
+       never gives one set two strobes in consecutive cycles. ``set_copy_p`` in
+       ``dv/formal/udc_rc_formal.sv`` (``make formal``) proves the formed and
+       derived values equal to their inputs from the second and third cycle
+       after reset, with a constant set strobed every cycle, so it shows
+       neither a set change nor the mixed cycle. No test gives one set two
+       different values in consecutive strobes.
 
 Faults found while building
 ---------------------------

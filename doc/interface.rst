@@ -118,14 +118,16 @@ of every output beat depends on the configuration and the input timing only.
 Reset
 -----
 
-``rst_n`` clears the whole block. The release is synchronized to ``clk``
-through two flops. While reset is asserted and until its synchronized release,
-``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are low, so no port
-accepts or offers a transfer. Every register returns to its reset value, no
-configuration is valid, and a frame in progress is dropped. After reset the
-input waits for a ``tuser`` beat (other beats are accepted and dropped) and the
-output starts with a new header. An APB access or an input beat in the first
-cycle after the synchronized release is served normally.
+``rst_n`` clears the whole block. There is no other reset, so no part of the
+block, the register file included, can be reset alone. The release is
+synchronized to ``clk`` through two flops. While reset is asserted and until
+its synchronized release, ``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and
+``irq`` are low, so no port accepts or offers a transfer. Every register
+returns to its reset value, no configuration is valid, and a frame in progress
+is dropped. After reset the input waits for a ``tuser`` beat (other beats are
+accepted and dropped) and the output starts with a new header. An APB access
+or an input beat in the first cycle after the synchronized release is served
+normally.
 
 Registers
 ---------
@@ -136,7 +138,8 @@ During reset ``pready`` stays low, and an access held across the synchronized
 release completes in the second cycle after it. Writes honour ``pstrb``.
 ``pslverr`` is raised, and the access has no effect, for an unmapped address, an
 address that is not word aligned, and a write to a read-only register. Reads of
-reserved bits return 0.
+reserved bits return 0. A read has no side effect, so no field is cleared by
+reading it.
 
 =======  ===============  ======  =========================================
 Offset   Name             Access  Purpose
@@ -301,21 +304,31 @@ commit and end of derivation                the ending derivation is discarded
 commit and start of frame                   the frame takes the set that was
                                             ready before the commit
 end of derivation and start of frame        the frame takes the set that was
-                                            ready before; the new set is ready
+                                            ready before, or is dropped when
+                                            none was, and the new set is ready
                                             from the next cycle
 commit, end of derivation and start of      as the two rows above: the frame
 frame                                       takes the older ready set and the
                                             derivation restarts
-pending write and end of derivation         independent; the snapshot is not
-                                            touched
+pending write during a derivation, its      independent, because the
+last cycle included                         derivation works on the snapshot
+                                            taken at its commit
+pending write or commit during a frame      the frame keeps its active set,
+                                            and only a later start of frame
+                                            can take the new values
 W1C clear and a new event on the same bit   the bit stays set
+read of ``IRQ_STATUS`` and a new event      the read returns the bits held
+                                            before the event, and the new bit
+                                            stays set
 ``IRQ_ENABLE`` write and a new event        both take effect, and ``irq``
                                             follows the new bits from the
                                             next cycle
-a frame's last packet and a start of        the start of frame can be accepted
-frame that waits for a free set             from the second cycle after the
-                                            cycle in which the frame's last
-                                            beat is accepted on ``m_axis``
+a frame's last packet and a start of        the set is free (``SETn_BUSY``
+frame that waits for a free set             reads 0) from the second cycle
+                                            after the cycle in which the
+                                            frame's last beat is accepted on
+                                            ``m_axis``, and the start of frame
+                                            can be accepted from then on
 ==========================================  ====================================
 
 Timing of configuration events
@@ -326,7 +339,9 @@ Cycles are counted at the ports. A register write, including a write of 1 to
 first cycle in which the register holds the new value. A read returns the
 value its register holds in the cycle of the read's setup phase. A start of
 frame takes effect in the cycle in which its ``tuser`` beat is accepted
-(``s_axis_tvalid`` and ``s_axis_tready`` high).
+(``s_axis_tvalid`` and ``s_axis_tready`` high). A commit copies the pending
+registers as they are in its access phase, so every earlier write is
+included.
 
 A derivation ends in cycle ``E = A + Tderive``, where ``A`` is the access
 phase of its commit. A configuration that fails one of codes 1 to 7 ends
@@ -365,6 +380,14 @@ Interrupt
 
 ``irq`` is high while any ``IRQ_STATUS`` bit is set together with its
 ``IRQ_ENABLE`` bit.
+
+When a frame's last beat is accepted on ``m_axis`` in cycle ``L``,
+``FRAME_DONE`` is set and ``FRAME_COUNT``, ``FRAME_BYTES``, ``FRAME_BITS``,
+``FRAME_STUFF`` and ``QP_HIST`` show the frame from cycle ``L + 4``.
+``FRAMING`` is set from the second cycle after the beat that breaks the frame
+is accepted or, for a ``tuser`` beat inside a frame, first presented.
+``UNDERFLOW`` and ``OVERFLOW`` follow events inside the slice cores and have
+no fixed cycle at the ports.
 
 Implementation constants
 ------------------------

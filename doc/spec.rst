@@ -360,8 +360,8 @@ absolute thresholds ``T(0..14)`` and the mux reserve ``X``.
 
 Let ``C(n)`` be the number of bits of groups 0 to ``n`` of the slice,
 stuffing included (``C(n) = 0`` for ``n < 0``). ``Smax(q, n)`` is the size of
-group ``n`` in midpoint mode at QP ``q``, padding included, which is the largest
-size group ``n`` can take at that QP. The cap is::
+group ``n`` in midpoint mode at QP ``q``, padding included, which is the
+largest size group ``n`` can take at that QP. The cap is::
 
     cap(n) = min(R(n) + J x rq, E(n))
 
@@ -620,15 +620,15 @@ Latency
 
 A bit of group ``n`` lies at a stream position of at most ``C(n - 1) + X``,
 which is due at most ``Xs + J`` slots after the group's own rate. Its pixels
-wait at most ``dlim`` cycles in the deal buffer, during which later columns also
-wait for earlier columns' chunks, and at most ``Cpipe`` cycles in the pipeline.
-Every idle gap between lines that falls inside the drain window adds its length.
-With two or more columns every bit of a line lies in its own line's chunk, so
-the wait in the deal buffer and the wait for the earlier columns' chunks
-overlap and together stay within ``dlim``. So the last bit of every group
-leaves the block no later than ``D`` cycles after the group's first pixel
-arrived, for any content, and with a ready link the cycle of every output beat
-depends on the configuration and the input timing only.
+wait at most ``dlim`` cycles in the deal buffer, during which later columns
+also wait for earlier columns' chunks, and at most ``Cpipe`` cycles in the
+pipeline. Every idle gap between lines that falls inside the drain window adds
+its length. With two or more columns every bit of a line lies in its own
+line's chunk, so the wait in the deal buffer and the wait for the earlier
+columns' chunks overlap and together stay within ``dlim``. So the last bit of
+every group leaves the block no later than ``D`` cycles after the group's first
+pixel arrived, for any content, and with a ready link the cycle of every output
+beat depends on the configuration and the input timing only.
 
 A frame's bytes follow the previous frame's last packet. When a frame's set
 has a smaller ``D`` than the previous frame's set, its start of frame is

@@ -186,7 +186,8 @@
 #define UDC_QP_TABLE2_RESET          0x0A0A0908u
 #define UDC_QP_TABLE3_RESET          0x100E0D0Cu
 
-/* Recommended QP tables for 8- and 12-bit input; the reset table suits 10 bits */
+/* RECOMMENDED TABLES FOR 8 AND 12 BITS
+ * The reset table and FLAT_QP suit 10 bits, and FLAT_QP at 8 bits stays at its reset value. */
 #define UDC_QP_TABLE0_BPC8           0x00000000u
 #define UDC_QP_TABLE1_BPC8           0x03020100u
 #define UDC_QP_TABLE2_BPC8           0x06060504u
@@ -249,6 +250,10 @@
 
 /* The derived registers read 0 until a derivation has finished. */
 #define UDC_DRV_RESET                   0x00000000u
+
+/* QP_HIST0-22 */
+#define UDC_QP_HIST_GROUPS_SHIFT        0u
+#define UDC_QP_HIST_GROUPS_MASK         0x07FFFFFFu
 
 /* HELPERS */
 static inline uint32_t udc_field_get(uint32_t reg, uint32_t mask, uint32_t shift)
