@@ -9,7 +9,9 @@ quantizer (``udc_pred``), rate controller (``udc_rc``), entropy coder
 (``udc_ec``), substream multiplexer (``udc_smux``), rate buffer
 (``udc_rbuf``) and index colour history (``udc_ich``). The predictor contains
 block prediction (``udc_pred_bp``), its front end (``udc_pred_front``) and the
-reconstruction loop (``udc_pred_loop``). The history is built from four parts
+reconstruction loop (``udc_pred_loop``). Block prediction is built from a
+search part (``udc_pred_bp_search``) and a decision part
+(``udc_pred_bp_decide``). The history is built from four parts
 (``udc_ich_match``, ``udc_ich_window``, ``udc_ich_select`` and
 ``udc_ich_store``). Shared types are in ``udc_pkg``.
 
@@ -44,33 +46,84 @@ every group, so a unit always reads ``cfg_sets[tag.set_id]`` for the group in
 hand. ``udc_cfg`` writes a set only while it is free, so a set never changes
 under a frame.
 
-A set is quasi-static. The line store, the history, the rate controller, the
-multiplexer, the rate buffer and the packetizer register what they derive from
-a set, one copy per set, instead of decoding ``cfg_sets`` in their datapath.
-The predictor's front end does this for its flatness thresholds and 4:4:4 flag
-only, and each deal buffer copies the line geometry of a set when a frame is
-bound to it. Block prediction, the entropy coder and the rest of both front
-ends read the set of the group or frame in hand from ``cfg_sets`` directly.
-Inside a slice core these units read the core's own registered copy of
-``cfg_sets`` (see `Slice core ports`_). A slice core reads a new set no
-earlier than 4 cycles after it shows on ``cfg_sets``, which leaves room for
-those registers. The front end issues the first group of a frame no earlier
-than 5 cycles after ``ife_cfg_start`` (2 cycles of input register and colour
-transform, 3 from the deal buffer write to the issue). Its checker asserts the
-weaker bound of ``CfgSettleCycles`` (4) cycles after ``ife_cfg_start``, which
-is what the units rely on. The core's port registers delay the sets, the
-strobe and the groups by the same cycle, so the units see the same spacing.
+A set is quasi-static. Inside a slice core every unit reads the core's own
+registered copy of ``cfg_sets`` (see `Slice core ports`_), which holds each
+set from its load strobe to the next. Block prediction, the entropy coder, the
+rate controller and the predictor's front end read the plain fields they need
+from that copy, and the input front end reads ``cfg_sets`` itself. A slice
+core reads a new set no earlier than 4 cycles after it shows on ``cfg_sets``.
+The front end issues the first group of a frame no earlier than 5 cycles
+after ``ife_cfg_start`` (2 cycles of input register and colour transform, 3
+from the deal buffer write to the issue). Its checker asserts the weaker bound
+of ``CfgSettleCycles`` (4) cycles after ``ife_cfg_start``, which is what the
+units rely on. The core's port registers delay the sets, the strobe and the
+groups by the same cycle, so the units see the same spacing, and a group of a
+new set reaches them no earlier than 3 cycles after the set's strobe.
 
-The copies load on ``cfg_sets_load``. Bit ``s`` is the registered bind of set
-``s`` (the one the packetizer receives as ``cfg_pkt_frame_valid``), so it is
-high for one cycle, the first in which ``cfg_sets[s]`` holds the new set, and
-the copy is current one cycle after the write. No unit compares a set with its
-copy. Where a unit derives further registers from its copy (the rate
-controller's derived values, the rate buffer's limits), each later stage loads
-one cycle after the stage before it, on the strobe delayed in a flop. The rate
-buffer keeps one copy of the slice size in bytes, in its schedule, and the
-store reads it from there. The configuration checker asserts that a set
-changes only in the cycle after its bind and that the strobe is high in
+Some units keep small registers of their own per set. A register that holds a
+value derived from the set keeps that logic off the unit's paths. A plain copy
+of a field inside a core loads from the port copy on the same strobe, so it
+holds the same bits a cycle later. Its only use is physical: the unit's logic
+starts from flops that can be placed beside it, and the port copy, which fans
+out to every unit of the core, drives only their inputs. These copies date
+from before the core registered its sets, and no layout of a whole slice core
+has shown whether they are needed. They are marked "local flops" below.
+
+==================  ===============================  ==============  ======================================
+Unit                Registers of each set            Loads           Reason
+==================  ===============================  ==============  ======================================
+``udc_ife_deal``    line geometry: width, last       on the bind of  keeps the configuration unit's
+                    chroma position, format flags,   a frame to the  registers and the derivation off the
+                    last line of the slice and of    set             read stage, because the front end has
+                    the picture                                      no port copy of the sets
+``udc_pred_front``  flatness threshold of each       on the strobe   keeps the shift by bit depth off the
+                    component, 4:4:4 flag                            flatness compare at the group's arrival
+``udc_lbuf``        slice width, chroma format,      on the strobe   local flops
+                    group count
+``udc_lbuf``        lane geometry                    1 cycle later   keeps the multiply and subtract off the
+                                                                     window pick and the write-back place
+``udc_ich_match``   ``wide`` of each component,      on the strobe   the comparators, whose path from the
+                    enable (``ich_en`` and 4:4:4)                    group port is the match part's longest,
+                                                                     start from local flops and not from the
+                                                                     port copy that fans out to every unit
+``udc_rc_set``      formed values                    on the strobe   keeps compares, shifts and adds off the
+                                                                     request and size paths
+``udc_rc_set``      derived values                   1 cycle later   keeps the clamps, saturations and sums
+                                                                     on the formed values off the request
+                                                                     path
+``udc_smux``        active substream mask, words of  on the strobe   keeps their compare and adder off the
+                    the first step                                   step path
+``udc_smux``        ``M``, ``maxSe``                 on the strobe   local flops
+``udc_rbuf``        chunk size, columns, lag,        on the strobe   local flops
+                    ``maxSe``, ``rq``, ``M``, flag
+                    of three substreams
+``udc_rbuf``        ``Bint``, bits of a group,       1 cycle later   splits the limits' derivation, the
+                    groups in flight                                 division by ``m`` in this stage
+``udc_rbuf``        lag budget, room limit           2 cycles later  the sums and the product of the groups
+                                                                     in flight and their bits, so that the
+                                                                     stop rule compares flops
+``udc_rbuf_sched``  ``G``, chunk size, ``rq``,       on the strobe   local flops
+                    ``rr``, ``Ns``, ``Drb``, slice
+                    size in bytes
+``udc_pkt``         header and line fields           on the bind of  the packetizer has no port copy of the
+                                                     a frame to the  sets, so its header and line paths start
+                                                     set             from local flops
+==================  ===============================  ==============  ======================================
+
+The registers inside the cores load on ``cfg_sets_load``. Bit ``s`` is the
+registered bind of set ``s`` (the one the packetizer receives as
+``cfg_pkt_frame_valid``), so it is high for one cycle, the first in which
+``cfg_sets[s]`` holds the new set. The core's port copy loads on it, and the
+core delays it by a cycle for the units. No unit compares a set with its
+copy. Where a unit derives its registers in stages (the line store's geometry,
+the rate controller's derived values, the rate buffer's limits), each later
+stage loads one cycle after the stage before it, on the strobe delayed in a
+flop. The line store's geometry and the rate controller's derived values are
+current 2 cycles after the strobe, before the first group of the set arrives.
+The rate buffer's limits are current 3 cycles after it and are first used at
+the first drain slot of the set's frame. The rate buffer store reads the slice
+size from the schedule's registers. The configuration checker asserts that a
+set changes only in the cycle after its bind and that the strobe is high in
 exactly that cycle.
 
 =========================  ========  =================================================
@@ -111,12 +164,14 @@ carries chroma samples ``3u`` to ``3u + 2`` of that component in
 the group does not code is zero, and luma padding applies to component 0 only.
 Chroma sample ``t`` arrives in the even slot of pixel ``2t``, so a group that
 codes a Cb unit also waits for pixel ``min(6u + 4, L - 2)``, which belongs to
-the next group unless the unit is the last of its line. When a group needs two new deal-buffer words, the first is read alone a
-cycle earlier, so 4:4:4 reads and timing are unchanged.
+the next group unless the unit is the last of its line. When a group needs two
+new deal-buffer words, the first is read alone a cycle earlier, so 4:4:4 reads
+and timing are unchanged.
 
 The tag (``udc_gtag_t``) is produced by the front end and carried through pred,
 ec, smux and rbuf. It names the frame's set, the frame, slice and line
-boundaries, the line and group numbers and the number of real pixels.
+boundaries, the slice's first line, the chroma components the line carries,
+the line and group numbers and the number of real pixels.
 
 Slice core ports
 ----------------
@@ -157,7 +212,9 @@ Port                       Dir  Driven by                           First flop o
 ``pkt_core_take``          in   ``take_q`` (``udc_pkt``)            the due count, window count, read
                                                                     pointer and offer registers of the
                                                                     rate buffer, through a decode of
-                                                                    the take and a one-hot select
+                                                                    the take and a one-hot select, and
+                                                                    the enables of the ring's write
+                                                                    pointer and the pending count
 =========================  ===  ==================================  ==================================
 
 Two rows keep more than one level. The offered bytes pass three selects in
@@ -167,12 +224,12 @@ unit's margin (`Rate buffer`_, `Packetizer`_), and the wire between the units
 is not timed until the top is laid out.
 
 The set copy loads on the strobe, and the strobe is delayed with it, so every
-unit of the core loads its own per-set registers in the first cycle the new
-set shows on ``cfg_sets_q``. The group register adds ``CoreInLatency`` (1)
-cycle to the output timeline, which is counted in the `Timing budget`_. The group register
-and the stop register each add a cycle to the rate buffer's flight window (see
-`Rate buffer`_). The two registered events reach ``IRQ_STATUS`` a cycle later
-than before.
+unit of the core loads its own per-set registers in the first cycle the new set
+shows on ``cfg_sets_q``. The group register adds ``CoreInLatency`` (1) cycle to
+the output timeline, which is counted in the `Timing budget`_. The group
+register and the stop register each add a cycle to the rate buffer's flight
+window (see `Rate buffer`_). The two registered events reach ``IRQ_STATUS`` a
+cycle later than before.
 
 Unit contracts
 --------------
@@ -207,8 +264,8 @@ before it, so no two write-backs fall in consecutive cycles.
 The line store keeps its own copy of the slice width, chroma format and group
 count of each set, loaded on ``cfg_sets_load``, and derives the lane geometry
 in the cycle after: samples and words in a line, the index of the last unit
-and the samples in it. The group and write-back logic reads these registers
-and never ``cfg_sets``.
+and the samples in it. The group and write-back logic reads the geometry
+registers and never ``cfg_sets``.
 
 Each window is placed from the unit index alone. It starts two positions
 before the unit, and units advance three positions over words of four, so the
@@ -234,36 +291,39 @@ loop exit, at least one cycle before the QP request of the group three later.
 ``RcStuffLatency`` (1) cycle later, and raises ``rc_stat_overflow`` if ``C(n)``
 ever passes ``cap(n)``.
 
-The rate controller keeps three registers per set in ``udc_rc_set``:
+The rate controller keeps no copy of a set's plain fields. It reads them from
+the slice core's port copy, which holds each set from its load strobe to the
+next, and ``udc_rc_set`` registers per set only what it forms and derives
+from them:
 
 =================  ===========================================  ==============
 Register           Contents                                     Loads
 =================  ===========================================  ==============
-``raw_q``          the set's fields that the controller reads   on the strobe
-``formed_q``       QP table clamped to ``QPmax``, start flags,  1 cycle later
+``formed_q``       QP table clamped to ``QPmax``, start flags,  on the strobe
                    ``Z(-1)``, a line's chroma floor and the
                    budgets before the floors
-``derived_q``      first-line table, ``E(-1)``, line steps and  2 cycles later
+``derived_q``      first-line table, ``E(-1)``, line steps and  1 cycle later
                    the slice-start credit
 =================  ===========================================  ==============
 
-Only the load enable is placed between ``cfg_sets`` and ``raw_q``, because
-``cfg_sets`` reaches a slice core's port late and fans out to every unit.
-Each later stage loads on the strobe delayed in a flop. The derived values
-are therefore current ``SetLoadCycles`` (3) cycles after the strobe, which is
-the first cycle in which a request of the set may come, ``CfgSettleCycles``
-after the slice core's copy of the set is written. The controller has no
-spare cycle left within that bound. The checker asserts that no request comes within ``SetLoadCycles``
+The formed values load from the port copy on the strobe, and the derived
+values load from the formed values a cycle later, on the strobe delayed in a
+flop. The derived values are therefore current ``SetLoadCycles`` (2) cycles
+after the strobe. The strobe comes a cycle after the port copy is written, and
+a request of the set may come ``CfgSettleCycles`` (4) cycles after that
+write, so ``SetLoadCycles`` must stay below ``CfgSettleCycles`` and one cycle
+is spare. The checker asserts that no request comes within ``SetLoadCycles``
 cycles of its set's strobe, beside the settle bound itself.
 
 Reconstruction loop
 ~~~~~~~~~~~~~~~~~~~
 
 Inside pred a group enters the loop ``PredEntryLatency`` (4) cycles after it
-arrives, with its QP, line-above window, BP decision and history candidate. The loop closes in 3 cycles:
-prediction of all three pixels, quantization, reconstruction and clamp, the
-P-mode size, the mode choice and the select of the reconstructed pixels. A
-group that starts a line takes nothing from the group in the loop before it.
+arrives, with its QP, line-above window, BP decision and history candidate. The
+loop closes in 3 cycles: prediction of all three pixels, quantization,
+reconstruction and clamp, the P-mode size, the mode choice and the select of
+the reconstructed pixels. A group that starts a line takes nothing from the
+group in the loop before it.
 
 For a subsampled chroma unit the loop takes the last sample of the previous
 unit of the component as its left neighbour. A group that does not code a
@@ -363,8 +423,8 @@ Signal                             Width  Source flop        Destination
 ``search_decide_last_min_step_q``  1      ``min_step_q[2]``  ``map_bits_q5``, ``done_q5``
 =================================  =====  =================  ==========================================
 
-``make synth`` gives 27,921 cells for the search part and 9,077 for the
-decision part. The decision part's worst path (+326 ps) starts at
+``make synth TOP=<module>`` gives 27,921 cells for the search part and 9,077
+for the decision part. The decision part's worst path (+326 ps) starts at
 ``search_decide_cand_q3``, which its own run times from the unit's input delay
 in place of the clock-to-output delay of ``cand_q3``. Neither part has a
 layout yet.
@@ -415,10 +475,11 @@ window parts by entry. The window part decodes the lookup order itself from the
 group port and the match's stage registers, which costs a few gates and keeps
 the signals between the two registered. Both parts decode it with the same
 function (``lookup_decode`` in ``udc_ich_pkg``), so they write the same
-result slot. ``make synth`` gives 26,030 cells for the match part, 19,451 for
-the window part and 6,466 for the select, so each part is small enough to be
-laid out at full size. The select and the store have layouts of earlier RTL,
-and the match and window parts have none.
+result slot. ``make synth TOP=<module>`` gives 25,880 cells for the match
+part, 20,182 for the window part and 6,466 for the select, so each part is
+small enough to be laid out at full size. Only the select has a layout of its
+current RTL at today's flow settings, and the match part has none (see Layout
+in the verification note).
 
 =====  ================================================================
 Cycle  Work
@@ -460,10 +521,11 @@ group port and the others from the stage registers:
   of the next line can follow a short last group within two cycles, so the
   select reads the colours from copies taken at the last lookup. Off the first
   line the copy of entries 25 to 31 holds the window instead.
-- ``wide`` and the enable come from per-set registers instead of ``cfg_sets``,
-  because a set settles ``CfgSettleCycles`` before its first group. The
-  registers of set ``s`` load when ``cfg_sets_load[s]`` is high, in the cycle
-  after the slice core's copy of the set is written.
+- ``wide`` and the enable come from per-set registers of the match part, so
+  the comparators start from local flops and not from the core's port copy of
+  the sets. The registers of set ``s`` load when ``cfg_sets_load[s]`` is high,
+  in the cycle after the slice core's copy of the set is written, and a set
+  settles ``CfgSettleCycles`` before its first group.
 - Luma never exceeds ``InSampleW`` bits, so its top bit is cleared where a
   colour enters the unit and synthesis drops it from the history, the queue,
   the comparators and the select. The match and window parts clear it again on
@@ -537,10 +599,10 @@ to 4 words per cycle (``smux_rbuf_count``, ``smux_rbuf_words``, word 0 first),
 and flags the last word of a slice (``smux_rbuf_slice_last``). 4 words a cycle
 keep up with the largest group, so a request step never falls behind.
 
-The request engine and the output plan take from per-set registers, which hold
-``M``, ``maxSe``, the active substream mask and the word count of the first
-step. Each balance FIFO sits in a 128 x 64 RAM and reads rows ahead into a
-16-word window of flops. The following points keep the unit small.
+The request engine takes ``M``, ``maxSe``, the active substream mask and the
+word count of the first step from per-set registers. Each balance FIFO sits in
+a 128 x 64 RAM and reads rows ahead into a 16-word window of flops. The
+following points keep the unit small.
 
 - A fetched row is rotated once, so a window slot always takes the word of its
   own position modulo 4.
@@ -606,8 +668,9 @@ The offer register and the count register are loaded from the next values of
 the ring and the counts, so they show the state of their own cycle, as the
 combinational offer they replaced did. The take selects among values formed
 for every take from 0 to 8, as a one-hot AND-OR, in the due count, the
-window count, the read pointer and both offer registers. Nothing else in the
-rate buffer reads it.
+window count, the read pointer and both offer registers. Elsewhere it only
+joins the enables of the ring's write pointer and the count of bytes not yet
+due, whose values it does not change.
 
 The takes reach the rate buffer a cycle after the packetizer decides them.
 The stop rule reads the bits in the SRAM and the bits written but not yet due.
@@ -721,8 +784,8 @@ Packetizer
 
 ``udc_pkt`` starts the header of each frame in the cycle the previous frame's
 last beat is formed, then sends for every picture line the chunks of columns 0
-to ``m - 1`` in order, taking bytes from the columns' rate buffers. A beat leaves when it is
-full or ends its packet. It pulses ``pkt_cfg_frame_done`` and
+to ``m - 1`` in order, taking bytes from the columns' rate buffers. A beat
+leaves when it is full or ends its packet. It pulses ``pkt_cfg_frame_done`` and
 ``pkt_stat_frame_done`` after each frame's last beat.
 
 The take is registered as it leaves (``take_q``), and each column's count is
@@ -892,6 +955,9 @@ Unit                Submodules
                     (``udc_ich_window``), ``u_select`` (``udc_ich_select``),
                     ``u_store`` (``udc_ich_store``); functions in
                     ``udc_ich_pkg``
+``udc_pred_bp``     ``u_search`` (``udc_pred_bp_search``), ``u_decide``
+                    (``udc_pred_bp_decide``); types and compressor in
+                    ``udc_pred_bp_pkg``
 ``udc_rc``          ``u_set`` (``udc_rc_set``), one ``u_rate_cur`` per set and
                     ``u_rate_lag`` (``udc_rate_seq``); types in ``udc_rc_pkg``
 ``udc_ec``          one ``u_packer`` (``udc_ec_packer``) per substream
