@@ -85,7 +85,9 @@ zeros or at ones, and a case named ``NAME_zeros`` or ``NAME_ones`` runs case
 ``NAME`` from that state. A run that differs between the three states reads
 state before it is written. ``make test`` runs ``reset_first_cycle``,
 ``random_1`` and ``slice_first_groups`` from both fixed states, which adds
-about 50 CPU seconds.
+about 50 CPU seconds. These runs pass, but no planted fault has shown that
+they catch state read before it is written (see `Unknown values at gate
+level`_).
 
 Tests are the case files in ``dv/tests/cases`` plus random seeds and the
 unit tests. ``make test`` runs 124 cases, the model self-test and 49 unit
@@ -221,6 +223,44 @@ QP 0 (89.8%), and all of them stay at QP 9 and at QPmax. The mixed frame,
 which the sweep used before, kept only 5% of its groups at QP 0 and 13% at
 QP 9, so those points did not hold their parameter.
 
+Picture quality
+~~~~~~~~~~~~~~~
+
+``corpus_8bpp`` codes the RGB corpus at 10 bits and 8 bpp with ICH and BP on
+and fails when its mean PSNR is below the target of 40 dB. It printed a mean
+of 43.29 dB. The frames below 40 dB are noise (24.6 dB), film grain
+(28.8 dB), cellular automaton (30.4 dB), text (36.7 dB), glyph pattern
+(32.2 dB) and the mixed frame (28.4 dB). The test patterns, bars, gradients,
+ramps and flat field are between 51.3 and 65.3 dB. ``corpus_subsampled``
+prints 49.8 dB for 4:2:2 and 58.6 dB for 4:2:0 at 10 bits, without a target.
+
+The QP table and ``FLAT_QP`` hold absolute QPs, and one QP is a larger share
+of the range at 8 bits than at 10 and a smaller one at 12. The reset table
+suits 10 bits, so at 8 bits it quantizes about four QPs too coarsely, and at
+12 bits it never goes above QP 16, six below ``QPmax``, which leaves a full
+buffer to the guard alone (per-group traces of the model showed up to QP 22
+there). The interface note recommends a table per depth. ``corpus_depths``
+(reset values) and ``corpus_depths_tables`` (recommended values) print both
+(RGB, 8 bpp, ``make test``):
+
+==========  ==============  ==============  ==============  ==============
+Frame       8-bit, reset    8-bit, table    12-bit, reset   12-bit, table
+==========  ==============  ==============  ==============  ==============
+testsrc2    48.29           53.28           60.17           58.50
+smptebars   51.21           52.47           74.66           72.51
+gradients   48.57           48.79           46.23           49.41
+noise       21.02           25.29           22.42           24.52
+text        36.40           37.16           24.74           36.02
+glyphs      22.44           43.44           40.67           36.23
+mixed       25.23           29.65           26.43           28.79
+mean        36.17           41.44           42.19           43.71
+==========  ==============  ==============  ==============  ==============
+
+At 12 bits in one column of width 1,024 the reset table still scores higher
+than the recommended one on the model (50.77 dB against 49.90 dB at 8 bpp).
+The glyph pattern is decided almost entirely on the first line of
+each slice, which has no line above and an empty history.
+
 Block prediction
 ~~~~~~~~~~~~~~~~
 
@@ -239,8 +279,11 @@ estimate counted the prefix of a unit coded against a predicted size of 0.
 With that estimate the design's bits equal the model's in every frame of both
 tests. ``bp_periodic`` prints the two ``periodic`` rows unchanged.
 ``corpus_8bpp`` prints an RGB mean of 43.29 dB against 43.28 dB with BP off,
-with no group of the corpus coded in BP mode, and 36.69 dB for ``text``
-against 36.53 dB. The other rows were not run again.
+with no group of the corpus coded in BP mode and no frame below its BP-off
+figure, and 36.69 dB for ``text`` against 36.53 dB (+0.16 dB). That gain
+comes from groups chosen for BP whose BP size loses to midpoint or ICH mode,
+so that they are not coded with MAP. This is read from the mode rule and was
+not traced group by group. The other rows were not run again.
 
 ==============  =======  =========  ==========  =========  ================
 Frame           History  BP on      BP off      BP groups  Full window
@@ -277,6 +320,12 @@ off as the buffer drains. A
 model copy without the floor gained 0.10 dB with the history off and lost
 0.03 dB with it on, which does not pay for the larger ``maxSe`` that BP groups
 below ``QPbp`` would need.
+
+The ``periodic`` frame and the corpus were used to choose the decision's mode
+bits, margin and ties, so they are no independent check of them. At 7 bpp
+BP loses 0.42 dB on ``periodic`` with the history on and 0.50 dB on
+``text`` (the table above). Row E6 of the design review (padded pixels
+predicted like real ones) is open.
 
 Start hold after a framing error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -421,6 +470,16 @@ issues in 18 cycles), and a ninth issue needs a full gap more, 21 cycles in
 all. The budget reached inside a wait would be ``flight_full_c`` of the
 entropy coder's checker, which counts the wait.
 
+The rate buffer's hold budget of 10 groups in flight is these 8 issued
+groups plus a new slice's first request and a spare, and those two are not
+asserted. The 8 is computed in ``udc_pkg`` from the unit latencies, with the
+slice core's port register, the registered stop and the wait of a slice's
+first group behind a carried last word included. Every run asserts it as
+loop exits per 19-cycle window (``flight_bound_a``) and as groups counted
+from loop exit to lengths in the entropy coder's checker (``flight_a``). The
+mux latency and the store cycle are taken from their units there and are not
+asserted.
+
 Corner cases
 ~~~~~~~~~~~~
 
@@ -491,7 +550,9 @@ column 0 still holds of the previous frame, so we checked that no group is
 late there. In a run of seed 1 with every group's slack printed, the first
 groups of column 0 after a frame boundary kept at least 38 cycles at one
 column and 51 at two or four, about 8 fewer than the other columns' first
-groups. CI checks only each run's least slack.
+groups. CI checks only each run's least slack. The specification's latency
+argument bounds the deal-buffer wait by ``dlim`` and does not count these
+cycles.
 
 The block has one reset, ``rst_n``, so "each reset" is that pin in each
 phase. A start of frame offered in the first cycle after the release is taken
@@ -812,9 +873,8 @@ Invariant              Claim                                            Checker 
 ``counters_p``         the harness's positions, counters and group      none (harness only)
                        history agree, and nothing moves before the
                        set settles
-``set_copy_p``         the raw copy, the formed values and the derived  none (one set only)
-                       values hold the set from the second, third and
-                       fourth cycle on
+``set_copy_p``         the formed values and the derived values hold    none (one set only)
+                       the set from the second and third cycle on
 ``request_state_p``    the request side holds ``E(p - 1)``, the         none
                        margins of ``p - 2``, the rates and steps of
                        ``p - 2`` and ``p - 1``, the group count and
@@ -1212,15 +1272,22 @@ Results
 The table gives the figures of ``make coverage`` after ``make test`` in the
 ``.ci/run`` of e7b922e, with the exclusions applied. It was not taken again
 for the ``.ci/run`` of 63cf05b, which counted 4,109 of 4,113 lines and 1,154
-of 1,156 branches. The lines and branches it missed are early ``return``
-statements of ``window_start`` and ``pick_pop`` in ``udc_lbuf.sv``, which we
-take for the way Verilator 5.052 counts a function with more than one exit
-(see `Points not reached`_). This was not checked further. The structural tops
+of 1,156 branches, or for that of 83a13bc, which counted 4,149 of 4,153 lines
+(99.9%) and 1,188 of 1,190 branches (99.8%) with the same 3 exclusions. The
+4 lines and 2 branches missed in both are early ``return`` statements of
+``window_start`` and ``pick_pop`` in ``udc_lbuf.sv``. We take them for the
+way Verilator 5.052 counts a function with more than one exit (see `Points
+not reached`_), as with the rate controller's ``head_min4`` before, because
+the ``if`` in ``window_start`` is counted 115 million times and its
+``return`` never. This was not checked further, and the two functions were
+not rewritten with one exit. The structural tops
 (``udc_ich.sv`` among them) have no points. Of the packages only
-``udc_ich_pkg.sv`` is counted. Verilator 5.052 wrote no point for the
-functions of ``udc_pkg.sv``, ``udc_rc_pkg.sv`` and ``udc_ram_pkg.sv`` (a
-two-arm function in a package gave none in a small test), and we have not
-found why those of ``udc_ich_pkg.sv`` do get points. The uncounted functions
+``udc_ich_pkg.sv`` is counted (76 lines and 8 branches). Verilator 5.052
+wrote no point for the functions of ``udc_pkg.sv``, ``udc_rc_pkg.sv``,
+``udc_ram_pkg.sv`` and ``udc_pred_bp_pkg.sv`` (a two-arm function in a
+package gave none in a small test, and the BP package got none in a
+coverage build of ``random_bp_1``), and we have not found why those of
+``udc_ich_pkg.sv`` do get points. The uncounted functions
 are exercised by the tests of the units that call them.
 
 ======================  ==================  ==================
@@ -1372,10 +1439,12 @@ The netlist of this release (63cf05b) has 973,604 cells, with the slice core
 mapped once and instantiated four times, so Icarus reads 37 macro
 instantiations. Icarus compiled it in 83 s with a peak of 8.8 GB, and the 940
 cycles ran in 387 s with 3.7 GB, on a shared eight-core machine. Every beat
-matched and no control output was X or Z. The testbench fails on one changed
-expected byte, and on a stub netlist whose ``pslverr`` comes from a flop
-without reset. The netlist before the line store's queue reset failed, as
-described below.
+matched and no control output was X or Z. The netlist of 83a13bc passed the
+same way (200 of 200 beats, no X or Z on a control output in 940 cycles),
+with a compile of 257 s at 8.9 GB and a run of 1,046 s at 3.7 GB beside CI
+and a layout. The testbench fails on one changed expected byte, and on a
+stub netlist whose ``pslverr`` comes from a flop without reset. The netlist
+before the line store's queue reset failed, as described below.
 
 Unknown values at gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1433,8 +1502,330 @@ that are not allowed, and the largest differences of those vectors ride
 along in the candidates (``cand_q3``) without a mask. That value is never
 used either, and it did not reach a control output in these runs.
 
-One frame is run. Backpressure, framing errors, resets under traffic, other
-formats and timing (no SDF) are not simulated at gate level.
+``rtl_run.sh`` and the history's own gate-level bench
+(``dv/unit/ich/run_gates.sh``) run by hand, outside CI. One frame is run.
+Backpressure, framing errors, resets under traffic, other formats and timing
+(no SDF) are not simulated at gate level.
+
+Sign-off
+--------
+
+Synthesis, layout and the gate-level check (see `Gate-level simulation`_)
+run outside CI, and CI itself is timed on clean clones. The figures below
+name the commit they were taken on where it is recorded. The RTL changed
+after the latest of them in two places. ``udc_pred_bp`` was split into a
+search part (``udc_pred_bp_search``) and a decision part
+(``udc_pred_bp_decide``), and the rate controller's set registers
+(``udc_rc_set``) no longer keep a raw copy of each set. The synthesis,
+layout, gate-level, CI and proof-time figures below predate both changes.
+
+CI runs
+~~~~~~~
+
+We aim at half an hour on an eight-core machine and 100 minutes on two cores
+(``taskset -c 0,1 .ci/run`` on a clean clone with an empty home).
+``.ci/run`` prints the wall time and the CPU time (user and system, from the
+shell's ``times``) of every step, and ``make test`` prints the CPU time of
+every run. Under eight cores the limits of single runs and proofs are raised.
+
+The ``.ci/run`` of 83a13bc, on a clean clone with an empty home, passed in
+35.3 minutes on the eight-core machine beside a gate-level run, a layout and a
+unit synthesis, at a load average of about 15. The test step ran 167 cases
+and unit scenarios with 0 failures, besides the known failure of
+``random_formats_23``:
+
+==========  ========  ===========  ==============================================
+Step        Limit     Wall         Result
+==========  ========  ===========  ==============================================
+lint        40 min    3.4 min      PASS
+elab        40 min    6.1 min      PASS
+test        90 min    34.5 min     PASS, harness runs 53 CPU-minutes,
+                                   ``tall_picture`` the longest at 16.7 min
+coverage    20 min    12 s         PASS
+mutants     110 min   17.1 min     PASS
+formal      110 min   35.2 min     PASS, set by the request-order proof
+whole run             35.3 min
+==========  ========  ===========  ==============================================
+
+``tall_picture`` (65,528 lines) took 1,002 s of its 1,500 s limit there.
+Under ``taskset -c 0,1``, on a clean clone of 98e7ea6 with an empty home,
+``.ci/run`` passed in 89.4 minutes while layouts and syntheses ran on the
+other six cores (test 54.0 minutes, mutants 15.5, formal 89.3). That commit
+lacks seven cases that 83a13bc has, and has the RTL before the timing changes
+described under `Synthesis`_, whose request-order proof was changed with
+them. No later commit has been timed on two cores or on an idle machine.
+
+Proof times
+~~~~~~~~~~~
+
+The proofs of ``make formal`` took these times per task in the ``.ci/run`` of
+63cf05b, on a loaded machine. Their reach is given under `Engines and
+depths`_. In the ``.ci/run`` of 83a13bc the step passed in 35.2 minutes, set
+by the request-order proof.
+
+=================================  ========================  ==========  ======  ===========
+Proof                              Engine                    Depth       Result  Time
+=================================  ========================  ==========  ======  ===========
+occupancy, properties (part 1)     k-induction, bitwuzla     k = 2       PASS    62 s
+occupancy, invariants (18 parts)   k-induction, bitwuzla     k = 2       PASS    12 to 87 s,
+                                                                                 guard parts
+                                                                                 334, 408
+                                                                                 and 446 s
+mux request order                  k-induction, bitwuzla     k = 2       PASS    1,258 s
+mux words, eager timing            BMC, bitwuzla             16          PASS    1,130 s
+mux words, free timing             BMC, bitwuzla             12          PASS    23 s
+=================================  ========================  ==========  ======  ===========
+
+Synthesis
+~~~~~~~~~
+
+``make synth TOP=<module>`` runs at the ASAP7 slow corner, 1,876 ps, with no
+wire delay and 20% of the period as input and output delay at the module's
+ports. The target for every unit, the slice core and the top is a slack of at
+least 15% of the period (282 ps), so that placement and routing have room,
+and the run fails below it. A unit or the slice core is flattened. The top
+keeps ``udc_slice_core`` as one module, mapped once and instantiated four
+times, and flattens the rest around it. No optimization crosses the core's
+boundary, and OpenSTA times every path across it.
+
+=====================  ==========  ==============
+Module                 Cells       Slack (ps)
+=====================  ==========  ==============
+``udc_cfg``             18,681     +719
+``udc_ife``             28,574     +307
+``udc_lbuf``            15,977     +567
+``udc_ich``             65,077     +499
+``udc_ich_match``       25,880     +542
+``udc_ich_window``      20,182     +533
+``udc_ich_select``       6,466     +850
+``udc_ich_store``       14,073     +940
+``udc_pred_front``      14,842     +625
+``udc_pred_bp``         36,512     +504
+``udc_pred_loop``       20,944     +578
+``udc_rc``              27,404     +354
+``udc_ec``              11,280     +782
+``udc_smux``            19,653     +780
+``udc_rbuf``            30,801     +428
+``udc_pkt``             10,689     +1,033
+``udc_stat``            12,905     +741
+``udc_slice_core``     227,879     +288
+``udc_top``            983,333     +320
+=====================  ==========  ==============
+
+The slice core and the top were synthesized on 83a13bc and meet the margin.
+The rows of ``udc_ich``, ``udc_ich_match`` and ``udc_ich_window`` are from
+83a13bc too. The rows of ``udc_pred_bp``, ``udc_rc`` and ``udc_smux`` are
+from the commits that last changed each unit before it (fc2b5c5, 3b09465 and
+649ef42), whose files for the unit are those of 83a13bc. The ``udc_pred_bp``
+and ``udc_rc`` rows therefore predate the two later changes named above. The
+rows of ``udc_cfg``, ``udc_ife``, ``udc_pred_front``, ``udc_pred_loop``,
+``udc_ec`` and ``udc_stat`` are from their RTL before the previous release,
+whose only change to them since is the shared package, and
+``syn/equiv_unit.sh`` proves each of them equivalent to the current RTL. The
+``udc_ich_store`` row is from its RTL before two changes, each proved
+equivalent with yosys. The other rows are from the previous release's RTL of
+the unit, which has not changed since. The history unit has four parts: the
+match part compares the group with history entries 0 to 24, the window part
+with entries 25 to 31 and the line above, the select part takes the lowest
+index in bound at the group's QP, and the store keeps the entries and their
+move-to-front.
+
+Every signal between a slice core and the units outside it leaves a flop.
+The core registers its group, its two sets and their load strobe at its
+ports, the top registers the stop and the two sticky events on their way out,
+and the packetizer's take and the rate buffer's offer count and 16 offered
+bytes leave from flops (see the slice core port table in the
+microarchitecture note). The port registers copy both configuration sets,
+1,436 bits per core before synthesis drops the fields no unit reads, and the
+per-set load strobe costs about 3,350 cells per core, because the ASAP7 flops
+have no enable.
+
+Two signals across the core's boundary still pass more than one compare or
+mux level before their first flop. The 16 offered bytes pass the take's byte
+select, the column select and the header select in the packetizer (11 cells,
++1,033 ps in ``make synth TOP=udc_pkt``), and the take is decoded before it
+selects among the rate buffer's values for every take from 0 to 8 (514 ps of
+logic, +428 ps in ``make synth TOP=udc_rbuf``). A one-hot take and a
+registered offer would remove them, at 5 more take wires per core and a
+wider offer.
+
+Flattened in the core, a unit's paths come out 100 to 450 ps slower than in
+the unit's own run, and the flat run of the previous release missed the
+margin (+214 ps, on the BP SAD sums). The paths of that run under 282 ps were
+shortened in the RTL without moving any port's timing:
+
+* BP search (``udc_pred_bp``): the differences for the next step are formed
+  a cycle early from the next values of the group and the source history, so
+  the SAD stage holds only the carry-save tree and the final add. The MAP
+  stage registers its nine residuals and the estimate takes the largest
+  through an OR of the sums (+302 to +504 ps alone).
+* History (``udc_ich_match``, ``udc_ich_window``): the pixel, select and
+  ``wide`` of the staged lookups are registered a cycle ahead, so the
+  compares see a two-way mux with its select from a flop.
+* Rate controller (``udc_rc``): each QP's size is compared with each of the
+  four two-group limits directly, and the lowest fitting QP is picked
+  locally, which relies on the midpoint rows falling as the QP rises
+  (``smax_rows_a``).
+* Mux (``udc_smux``): the step queue's head and next valid flags come from
+  flops, run sizes and ends are thermometer codes, and the plan flags the
+  pop of a slice-last word for the FIFOs (+650 to +780 ps alone).
+
+These changes are covered by the unit and top-level tests, the mutants and
+the bound checkers. ``syn/equiv_unit.sh`` proved the rate controller and the
+history unit (through ``udc_ich``, because the ports between its parts
+changed) equivalent to ae444cd. The rate controller's set registers changed
+after that proof, which was not run again on them, so only the history
+unit's proof covers the current RTL. The script did not decide
+``udc_pred_bp`` (672 of 4,346 points open after 900 s). The sequential
+harness ``dv/formal/udc_pred_bp_equiv`` compares the unit at ae444cd with
+the unit as one module before its split (6b9d930), and no result of it is
+recorded here. The script leaves the mux's valid flags unproven, which the
+assertions ``step_queue_flags_a`` and ``last_pop_flag_a`` and the
+request-order proof hold instead. Both equivalence checks run by hand,
+outside CI. The rate controller's room head of the previous group
+(``q1_head_room_1_q``, +272 ps in the previous flat run) was not changed.
+The two parts of the split ``udc_pred_bp`` have runs of their own, given in
+the microarchitecture note.
+
+The slice core's worst path is now in the rate buffer's store
+(``stored_q`` into itself, +288 ps), which no change touched, and the next
+in the history's match part (+377 ps). A run with every module mapped on its
+own (``SYN_UNITS=1``) was worse on the RTL before the change (+175 ps),
+because it loses the optimization across the rate buffer's parts.
+
+The top keeps 228,271 cells in the slice core, mapped once and counted four
+times above. Its worst path is in the input front end's deal buffers
+(``frame_head_q`` into ``rd_ptr_q``, +320 ps). The top's synthesis took
+19 minutes and 3.1 GB beside two layouts and CI.
+
+Layout
+~~~~~~
+
+``make pnr TOP=<module>`` lays out one unit at a time, at full size, from
+``syn/config.mk`` and ``syn/udc.sdc``, and fails unless every net is routed
+with no router DRC violation and no negative slack at the WC and BC corners.
+At a unit's layout ``rst_n`` keeps its input delays and its release is timed
+by the recovery and removal checks of the flops, because it comes from the
+top's reset synchronizer and reaches every flop of the unit. Only the top's
+``rst_n``, which reaches the synchronizer alone, is a false path, and
+synthesis turns the recovery and removal checks off because its reset nets
+are not yet buffered.
+
+The placer's target density is the cells' evenly spread density plus 0.10
+(``PLACE_DENSITY_LB_ADDON``), in place of the platform's fixed 0.60, and the
+macro halo is 5 um on the side edges, where every signal pin of a RAM macro
+sits, and 2 um on the others. At the fixed density the cells of a unit at
+30% core utilization filled only part of the core, and the router left
+end-of-line violations on M2 there.
+
+Hold repair may add buffers up to 45% of a unit's cells, in place of the
+resizer's 20%. A unit's minimum input delay is taken from the ideal clock
+edge while its flops sit about 200 ps down the clock tree, so every input bit
+that goes straight into a flop is a hold path at the unit's layout. The loop
+has 1,003 such endpoints and stopped in clock-tree synthesis on the 20%
+limit. In the slice core the launching flops share the tree, so these
+buffers are an artefact of the unit's constraints, and a constraint that
+models the launching clock's latency would remove them. The rate
+controller's first run, before its RTL changed, also stopped on that limit,
+needing more than 6,000 buffers for its 1,515 raw set bits. That raw copy
+of the sets is gone, and the controller now reads the slice core's port
+copy, which holds each set from its load strobe to the next. Its derived
+values are current 2 cycles after the strobe (``SetLoadCycles``), one cycle
+before a request may use them (``request_set_loaded_a``). The limit acts
+only when it is reached, and the logs of every other row show fewer hold
+buffers than 20% of the unit (the most, 3,307 in ``udc_pred_bp`` and 3,153
+in ``udc_rbuf``), so those rows stand at the raised limit.
+
+Rows marked (a) are from the configuration before the density and halo
+change. Rows marked (c) are from RTL that has changed since, so they no
+longer stand. The other rows are at today's configuration on the current RTL
+of the unit, taken on it or on earlier RTL proved equivalent by
+``syn/equiv_unit.sh`` (``udc_stat``, ``udc_pred_front`` and ``udc_ec``).
+``udc_cfg``, ``udc_ife``, ``udc_rbuf``, ``udc_ich_select`` and
+``udc_pred_loop`` were laid out on 6f82ba1, whose files for each of them are
+the current ones (``udc_pred_loop`` at the raised hold buffer limit, with
+5,277 hold buffers). Cells are after placement, with buffers and without fill
+and tap cells. Slack is in picoseconds.
+
+======================  ======  ==========  =====  ===  ========  =======  ========  =======
+Module                  Cells   Core area   Util.  DRC  WC setup  WC hold  BC setup  BC hold
+======================  ======  ==========  =====  ===  ========  =======  ========  =======
+``udc_cfg``             24,067  8,992 um2   34.6%  0    +882.6    +53.1    +1,213.0  +51.3
+``udc_ife``             36,267  34,247 um2  32.0%  0    +905.1    +218.3   +1,252.6  +118.2
+``udc_pkt``             14,996  4,502 um2   37.0%  0    +1,045.2  +37.3    +1,279.6  +47.6
+``udc_stat``            16,535  6,148 um2   34.4%  0    +994.9    +47.7    +1,283.3  +54.9
+``udc_lbuf`` (c)        17,926  14,274 um2  30.8%  0    +1,264.4  +108.3   +1,414.0  +72.0
+``udc_ich_window`` (c)  20,960  7,624 um2   30.7%  0    +188.5    +29.7    +881.1    +42.8
+``udc_ich_select``      7,789   2,452 um2   34.6%  0    +1,549.6  +21.4    +1,526.4  +51.8
+``udc_ich_store`` (a)   14,596  7,024 um2   31.1%  0    +1,471.3  +50.3    +1,499.1  +49.3
+``udc_pred_front``      16,275  6,974 um2   32.8%  0    +1,398.1  +56.8    +1,477.0  +52.7
+``udc_pred_loop``       27,401  9,942 um2   35.8%  0    +1,310.3  +104.2   +1,435.3  +66.2
+``udc_pred_bp`` (c)     40,503  16,344 um2  32.2%  0    +1,301.2  +152.5   +1,438.4  +91.7
+``udc_ec``              12,082  4,571 um2   31.5%  0    +1,120.4  +18.1    +1,335.0  +33.7
+``udc_smux`` (c)        23,660  11,156 um2  33.1%  0    +1,047.3  +80.1    +1,282.9  +54.1
+``udc_rbuf``            34,621  16,747 um2  32.1%  0    +996.7    +79.7    +1,292.5  +62.3
+======================  ======  ==========  =====  ===  ========  =======  ========  =======
+
+Every net is routed in each. Layout therefore passes at today's
+configuration on the current RTL for nine of the 16 units: ``udc_cfg``,
+``udc_ife``, ``udc_pkt``, ``udc_stat``, ``udc_ich_select``,
+``udc_pred_front``, ``udc_pred_loop``, ``udc_ec`` and ``udc_rbuf``. The RTL
+of ``udc_pred_bp``, ``udc_ich_match``, ``udc_ich_window``, ``udc_rc`` and
+``udc_smux`` changed to meet the synthesis margin, so the rows of
+``udc_pred_bp``, ``udc_ich_window`` and ``udc_smux`` no longer stand, and
+``udc_ich_match`` and ``udc_rc`` have none. The ``udc_pred_bp`` row (40,503
+cells) is past the 40,000 at which a unit is split, and neither of its two
+parts has a layout yet. ``udc_lbuf`` passed only on RTL before the previous
+release's set registers, and ``udc_ich_store`` only at the configuration
+before the density and halo change. The top, about 983,000 cells, is far
+beyond what the flow on these machines can route.
+
+The logs of every run are kept outside the repository for the next attempt.
+``udc_rbuf`` took 60 minutes at up to 14.1 GB, ``udc_ife`` about 90 minutes
+with 17.1 GB in its detailed route, and ``udc_cfg`` and ``udc_ich_select``
+22 minutes to an hour beside them. To keep the larger routes alive,
+``udc_ich_match`` was stopped twice in its detailed route (once for memory,
+once because its RTL changed), ``udc_lbuf`` once, and ``udc_pred_loop`` once
+before its run at the raised limit passed in 42 minutes at up to 10.7 GB.
+
+Known issues in detail
+~~~~~~~~~~~~~~~~~~~~~~
+
+BP is rare next to ICH in the plain and formats random cases, because a
+period of 32 pixels or less has at most 32 colours. They code 91 to 2,196 BP
+groups a case against 965 to 6,161 ICH groups, and none at the lowest rates
+drawn, where the QP stays at the top of the table. These figures were not
+taken again after ``random_bp_1`` and ``random_bp_2`` were added. Those two
+draw their rates from the upper half of the valid ones, so they never reach
+the lowest rates either. ``random_bp_1`` coded 9,624 BP groups against 4,854
+ICH groups over its five frames on the RTL and tests of b85b847
+(``dv/run_tests.sh --only random_bp_1``, the runner of ``make test``).
+
+The random cases draw 19 subsampled sets. ``random_chroma_1`` to
+``random_chroma_4`` draw 9 of 4:2:2 (L = 92 to 784) and 6 of 4:2:0 (L = 92
+to 608), at one to four columns and 8 to 12 bits, and ``random_chroma_1``
+draws 4:2:2 only. Among the formats draws ``random_formats_4`` (L = 36),
+``random_formats_23`` (L = 284) and ``random_formats_24`` (L = 256) draw
+4:2:0 and ``random_formats_2`` (L = 244) draws 4:2:2. We printed these draws
+with a small driver of the testbench's case reader, not kept in the tree.
+No random subsampled slice is narrower than 36 pixels, so narrower
+subsampled slices rest on the directed cases.
+
+Every random draw takes a slice height of 8 to 16 lines and one or two slice
+rows (``pick(8, 16)`` and ``pick(1, 2)`` in ``dv/tb/udc_tb_case.cpp``).
+Taller slices, up to 64 lines, rest on directed cases such as
+``tools_tall_slices`` and ``subsampled_tall_slices``, and more slice rows on
+cases such as ``tall_picture``.
+
+Four explicit flop enables (the APB response, the entropy coder's length
+and status valid, the rate controller's stuffing valid and overflow, and
+the packer's words) give the same state as a free-running flop only in
+reachable states. This rests on the tests and is not proved.
+
+The previous release's shorter mux pointer paths were proved equivalent to
+the longer ones only for steps of at most 8 words per substream. The 7-bit
+lengths imply that limit, and ``step_head_words_a`` and
+``step_next_words_a`` assert it in every run.
 
 Not run yet
 -----------
@@ -1445,8 +1836,16 @@ Not run yet
 * Toggle and expression coverage and the coverage of the checkers are not
   collected.
 * A slice width of 16 cannot be coded in 4:2:0 at any depth or rate. It
-  fails code 8 with two or more columns and code 8 or 9 with one, so that
-  width is checked in ``cfg_validation`` only.
+  fails code 8 with two or more columns and code 8 or 9 with one, because
+  ``K x rq`` stays below the mux reserve ``X``, so that width is checked in
+  ``cfg_validation`` only. A sweep of the model's derivation over every depth,
+  slice height and rate (a program not kept in the tree) found no format
+  valid below a width of 28 with two or more columns, so only the one-column
+  case is particular to 4:2:0, whose narrowest one-column width is 20.
+* Synthesis of the slice core and the top, layout and the gate-level check
+  on the RTL after the split of ``udc_pred_bp`` and the change of the rate
+  controller's set registers, and layout of the units and the top that
+  `Layout`_ lists without a standing row.
 * The 4:2:2 and 4:2:0 PSNR figures and the 8- and 12-bit 4:4:4 figures are
   printed without a target. ``corpus_depths`` codes the 8- and 12-bit corpus
   with the reset QP table and ``corpus_depths_tables`` with the tables
