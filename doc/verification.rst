@@ -1676,10 +1676,15 @@ history unit (through ``udc_ich``, because the ports between its parts
 changed) equivalent to ae444cd. The rate controller's set registers changed
 after that proof, which was not run again on them, so only the history
 unit's proof covers the current RTL. The script did not decide
-``udc_pred_bp`` (672 of 4,346 points open after 900 s). The sequential
-harness ``dv/formal/udc_pred_bp_equiv`` compares the unit at ae444cd with
-the unit as one module before its split (6b9d930), and no result of it is
-recorded here. The script leaves the mux's valid flags unproven, which the
+``udc_pred_bp`` against ae444cd directly (672 of 4,346 points open after
+900 s). The sequential harness ``dv/formal/udc_pred_bp_equiv`` proves the
+unit at ae444cd equal to the unit as one module before its split (6b9d930):
+its ``prove`` task passed by k-induction at depth 2 with bitwuzla in 156 s,
+and its ``cover`` task reached both covers (a QP with the last step, at step
+5, and a BP decision, at step 11). ``syn/equiv_unit.sh 6b9d930 udc_pred_bp``
+then proves 6b9d930 equal to the split unit of 3acba4c, whose RTL is this
+release's (9,323 points, all proved by ``equiv_simple -seq 2``, in 29 s).
+Both rely on registers without a reset starting equal on the two sides. The script leaves the mux's valid flags unproven, which the
 assertions ``step_queue_flags_a`` and ``last_pop_flag_a`` and the
 request-order proof hold instead. Both equivalence checks run by hand,
 outside CI. The rate controller's room head of the previous group
