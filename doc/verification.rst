@@ -1435,14 +1435,13 @@ driven X. The testbench then:
   every output beat with the model (the bytes within ``tkeep``, ``tkeep``,
   ``tlast`` and ``tuser``).
 
-The netlist of this release (63cf05b) has 973,604 cells, with the slice core
-mapped once and instantiated four times, so Icarus reads 37 macro
-instantiations. Icarus compiled it in 83 s with a peak of 8.8 GB, and the 940
-cycles ran in 387 s with 3.7 GB, on a shared eight-core machine. Every beat
-matched and no control output was X or Z. The netlist of 83a13bc passed the
-same way (200 of 200 beats, no X or Z on a control output in 940 cycles),
-with a compile of 257 s at 8.9 GB and a run of 1,046 s at 3.7 GB beside CI
-and a layout. The testbench fails on one changed expected byte, and on a
+The netlist of this release's RTL (``make synth TOP=udc_top`` on 9c7f481,
+whose RTL is that of b85b847 and of every later commit) has 975,916 cells,
+with the slice core mapped once and instantiated four times, so Icarus reads
+37 macro instantiations. Icarus compiled it in 90 s with a peak of 8.8 GB,
+and the 940 cycles ran in 465 s with 3.7 GB, beside two layouts on the
+eight-core machine. Every one of the 200 beats matched and no control output
+was X or Z. The netlists of 63cf05b and 83a13bc passed the same way. The testbench fails on one changed expected byte, and on a
 stub netlist whose ``pslverr`` comes from a flop without reset. The netlist
 before the line store's queue reset failed, as described below.
 
