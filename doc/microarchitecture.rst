@@ -426,8 +426,8 @@ Signal                             Width  Source flop        Destination
 ``make synth TOP=<module>`` gives 27,921 cells for the search part and 9,077
 for the decision part. The decision part's worst path (+326 ps) starts at
 ``search_decide_cand_q3``, which its own run times from the unit's input delay
-in place of the clock-to-output delay of ``cand_q3``. Neither part has a
-layout yet.
+in place of the clock-to-output delay of ``cand_q3``. Each part is laid out
+on its own (see Layout in the verification note).
 
 Index colour history
 ~~~~~~~~~~~~~~~~~~~~
@@ -477,9 +477,8 @@ the signals between the two registered. Both parts decode it with the same
 function (``lookup_decode`` in ``udc_ich_pkg``), so they write the same
 result slot. ``make synth TOP=<module>`` gives 25,880 cells for the match
 part, 20,182 for the window part and 6,466 for the select, so each part is
-small enough to be laid out at full size. Only the select has a layout of its
-current RTL at today's flow settings, and the match part has none (see Layout
-in the verification note).
+small enough to be laid out at full size, and each is laid out on its own
+(see Layout in the verification note).
 
 =====  ================================================================
 Cycle  Work

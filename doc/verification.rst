@@ -1587,41 +1587,42 @@ keeps ``udc_slice_core`` as one module, mapped once and instantiated four
 times, and flattens the rest around it. No optimization crosses the core's
 boundary, and OpenSTA times every path across it.
 
-=====================  ==========  ==============
-Module                 Cells       Slack (ps)
-=====================  ==========  ==============
-``udc_cfg``             18,681     +719
-``udc_ife``             28,574     +307
-``udc_lbuf``            15,977     +567
-``udc_ich``             65,077     +499
-``udc_ich_match``       25,880     +542
-``udc_ich_window``      20,182     +533
-``udc_ich_select``       6,466     +850
-``udc_ich_store``       14,073     +940
-``udc_pred_front``      14,842     +625
-``udc_pred_bp``         36,512     +504
-``udc_pred_loop``       20,944     +578
-``udc_rc``              27,404     +354
-``udc_ec``              11,280     +782
-``udc_smux``            19,653     +780
-``udc_rbuf``            30,801     +428
-``udc_pkt``             10,689     +1,033
-``udc_stat``            12,905     +741
-``udc_slice_core``     227,879     +288
-``udc_top``            983,333     +320
-=====================  ==========  ==============
+========================  ========  ==============
+Module                       Cells  Slack (ps)
+========================  ========  ==============
+``udc_cfg``                 18,681  +719
+``udc_ife``                 28,574  +307
+``udc_lbuf``                15,977  +567
+``udc_ich``                 65,077  +499
+``udc_ich_match``           25,880  +542
+``udc_ich_window``          20,182  +533
+``udc_ich_select``           6,466  +850
+``udc_ich_store``           14,073  +940
+``udc_pred_front``          14,842  +625
+``udc_pred_bp``             36,393  +497
+``udc_pred_bp_search``      27,921  +509
+``udc_pred_bp_decide``       9,077  +326
+``udc_pred_loop``           20,944  +578
+``udc_rc``                  26,530  +429
+``udc_ec``                  11,280  +782
+``udc_smux``                19,653  +780
+``udc_rbuf``                30,801  +428
+``udc_pkt``                 10,689  +1,033
+``udc_stat``                12,905  +741
+``udc_slice_core``         227,553  +455
+``udc_top``                975,916  +273 (miss)
+========================  ========  ==============
 
-The slice core and the top were synthesized on 83a13bc and meet the margin.
+The slice core, the top and the three block prediction rows were synthesized
+on 9c7f481, and the ``udc_rc`` row on b85b847, both with this release's RTL.
+The slice core meets the margin and the top misses it by 9 ps (see below).
 The rows of ``udc_ich``, ``udc_ich_match`` and ``udc_ich_window`` are from
-83a13bc too. The rows of ``udc_pred_bp``, ``udc_rc`` and ``udc_smux`` are
-from the commits that last changed each unit before it (fc2b5c5, 3b09465 and
-649ef42), whose files for the unit are those of 83a13bc. The ``udc_pred_bp``
-and ``udc_rc`` rows therefore predate the two later changes named above. The
-rows of ``udc_cfg``, ``udc_ife``, ``udc_pred_front``, ``udc_pred_loop``,
-``udc_ec`` and ``udc_stat`` are from their RTL before the previous release,
-whose only change to them since is the shared package, and
-``syn/equiv_unit.sh`` proves each of them equivalent to the current RTL. The
-``udc_ich_store`` row is from its RTL before two changes, each proved
+83a13bc and the ``udc_smux`` row from 649ef42, whose files for each unit are
+this release's. The rows of ``udc_cfg``, ``udc_ife``, ``udc_pred_front``,
+``udc_pred_loop``, ``udc_ec`` and ``udc_stat`` are from their RTL before the
+previous release, whose only change to them since is the shared package, and
+``syn/equiv_unit.sh`` proves each of them equivalent to this release's RTL.
+The ``udc_ich_store`` row is from its RTL before two changes, each proved
 equivalent with yosys. The other rows are from the previous release's RTL of
 the unit, which has not changed since. The history unit has four parts: the
 match part compares the group with history entries 0 to 24, the window part
@@ -1683,24 +1684,41 @@ and its ``cover`` task reached both covers (a QP with the last step, at step
 5, and a BP decision, at step 11). ``syn/equiv_unit.sh 6b9d930 udc_pred_bp``
 then proves 6b9d930 equal to the split unit of 3acba4c, whose RTL is this
 release's (9,323 points, all proved by ``equiv_simple -seq 2``, in 29 s).
-Both rely on registers without a reset starting equal on the two sides. The script leaves the mux's valid flags unproven, which the
+Both rely on registers without a reset starting equal on the two sides.
+The script leaves the mux's valid flags unproven, which the
 assertions ``step_queue_flags_a`` and ``last_pop_flag_a`` and the
 request-order proof hold instead. Both equivalence checks run by hand,
 outside CI. The rate controller's room head of the previous group
 (``q1_head_room_1_q``, +272 ps in the previous flat run) was not changed.
-The two parts of the split ``udc_pred_bp`` have runs of their own, given in
-the microarchitecture note.
+The rate controller's later change to its set registers (formed values
+from the slice core's port copy, derived values 2 cycles after the strobe)
+moves a value a cycle earlier and is not an equivalence. It rests on the rate
+controller's unit bench, the top-level tests, ``request_set_loaded_a`` and
+the occupancy proofs, which read the new registers (``set_copy_p``).
 
-The slice core's worst path is now in the rate buffer's store
-(``stored_q`` into itself, +288 ps), which no change touched, and the next
-in the history's match part (+377 ps). A run with every module mapped on its
-own (``SYN_UNITS=1``) was worse on the RTL before the change (+175 ps),
-because it loses the optimization across the rate buffer's parts.
+The slice core's worst path on this release's RTL is in the BP decision
+part, from the MAP estimate register (``map_est_q4``) to the decision slots
+(``slot_q``), at +455 ps. The core had +288 ps on 83a13bc, before the BP
+split and the rate controller's change, with its worst path then in the rate
+buffer's store. A run with every module mapped on its own (``SYN_UNITS=1``)
+was worse on earlier RTL (+175 ps), because it loses the optimization across
+the rate buffer's parts.
 
-The top keeps 228,271 cells in the slice core, mapped once and counted four
-times above. Its worst path is in the input front end's deal buffers
-(``frame_head_q`` into ``rd_ptr_q``, +320 ps). The top's synthesis took
-19 minutes and 3.1 GB beside two layouts and CI.
+The top keeps 226,379 cells in the slice core, mapped once and counted four
+times above, and misses the margin at +273.3 ps. Its worst path is inside
+the input front end's deal buffer of column 2: the frame queue's head
+(``frame_head_q``) selects the frame's geometry, from which the read stage
+forms the remaining width, the line end, the last word of the group and the
+need for a new word, and that decides the deal RAM's read (``read_row_q``
+in the RAM wrapper), 1,583 ps in all. ``udc_ife`` alone has +307 ps, and the
+same front end RTL gave +320 ps in the top on 83a13bc, so the top's slack on
+this path moves by about 50 ps with changes elsewhere in the design. The
+path can be cut by keeping the head frame's geometry in a register of its
+own, loaded when a frame is bound to an empty queue or the head frame pops,
+which takes the set select off the read stage. That change would void the
+layout of ``udc_ife`` and was not made in this release. The top's synthesis
+took 24 minutes and 1.7 GB in Yosys and 2.4 GB in OpenSTA beside two
+layouts.
 
 Layout
 ~~~~~~
@@ -1737,60 +1755,59 @@ copy, which holds each set from its load strobe to the next. Its derived
 values are current 2 cycles after the strobe (``SetLoadCycles``), one cycle
 before a request may use them (``request_set_loaded_a``). The limit acts
 only when it is reached, and the logs of every other row show fewer hold
-buffers than 20% of the unit (the most, 3,307 in ``udc_pred_bp`` and 3,153
-in ``udc_rbuf``), so those rows stand at the raised limit.
+buffers than 20% of the unit (the most, 5,392 in ``udc_ich_match``, 19% of
+its 28,717 cells before the repair, then 3,153 in ``udc_rbuf`` and 2,303 in
+``udc_smux``), so those rows stand at the raised limit.
 
-Rows marked (a) are from the configuration before the density and halo
-change. Rows marked (c) are from RTL that has changed since, so they no
-longer stand. The other rows are at today's configuration on the current RTL
-of the unit, taken on it or on earlier RTL proved equivalent by
-``syn/equiv_unit.sh`` (``udc_stat``, ``udc_pred_front`` and ``udc_ec``).
-``udc_cfg``, ``udc_ife``, ``udc_rbuf``, ``udc_ich_select`` and
-``udc_pred_loop`` were laid out on 6f82ba1, whose files for each of them are
-the current ones (``udc_pred_loop`` at the raised hold buffer limit, with
-5,277 hold buffers). Cells are after placement, with buffers and without fill
-and tap cells. Slack is in picoseconds.
+Every row is at today's configuration on this release's RTL of the unit.
+``udc_lbuf``, ``udc_ich_store`` and ``udc_ich_window`` were laid out on
+6ba5125, ``udc_ich_match``, ``udc_pred_bp_search``, ``udc_pred_bp_decide``,
+``udc_rc`` and ``udc_smux`` on 9c7f481, and ``udc_cfg``, ``udc_ife``,
+``udc_rbuf``, ``udc_ich_select`` and ``udc_pred_loop`` on 6f82ba1 (the loop
+at the raised hold buffer limit, with 5,277 hold buffers). The files of each
+of those units, and the packages they import, are this release's. The rows
+of ``udc_pkt``, ``udc_stat``, ``udc_pred_front`` and ``udc_ec`` were taken
+on earlier RTL that ``syn/equiv_unit.sh`` proves equivalent to this
+release's. Block prediction is laid out as its two parts, because the whole
+unit had 40,503 cells after placement, past the 40,000 at which a unit is
+split. Cells are after placement, with buffers and without fill and tap
+cells. Slack is in picoseconds.
 
-======================  ======  ==========  =====  ===  ========  =======  ========  =======
-Module                  Cells   Core area   Util.  DRC  WC setup  WC hold  BC setup  BC hold
-======================  ======  ==========  =====  ===  ========  =======  ========  =======
-``udc_cfg``             24,067  8,992 um2   34.6%  0    +882.6    +53.1    +1,213.0  +51.3
-``udc_ife``             36,267  34,247 um2  32.0%  0    +905.1    +218.3   +1,252.6  +118.2
-``udc_pkt``             14,996  4,502 um2   37.0%  0    +1,045.2  +37.3    +1,279.6  +47.6
-``udc_stat``            16,535  6,148 um2   34.4%  0    +994.9    +47.7    +1,283.3  +54.9
-``udc_lbuf`` (c)        17,926  14,274 um2  30.8%  0    +1,264.4  +108.3   +1,414.0  +72.0
-``udc_ich_window`` (c)  20,960  7,624 um2   30.7%  0    +188.5    +29.7    +881.1    +42.8
-``udc_ich_select``      7,789   2,452 um2   34.6%  0    +1,549.6  +21.4    +1,526.4  +51.8
-``udc_ich_store`` (a)   14,596  7,024 um2   31.1%  0    +1,471.3  +50.3    +1,499.1  +49.3
-``udc_pred_front``      16,275  6,974 um2   32.8%  0    +1,398.1  +56.8    +1,477.0  +52.7
-``udc_pred_loop``       27,401  9,942 um2   35.8%  0    +1,310.3  +104.2   +1,435.3  +66.2
-``udc_pred_bp`` (c)     40,503  16,344 um2  32.2%  0    +1,301.2  +152.5   +1,438.4  +91.7
-``udc_ec``              12,082  4,571 um2   31.5%  0    +1,120.4  +18.1    +1,335.0  +33.7
-``udc_smux`` (c)        23,660  11,156 um2  33.1%  0    +1,047.3  +80.1    +1,282.9  +54.1
-``udc_rbuf``            34,621  16,747 um2  32.1%  0    +996.7    +79.7    +1,292.5  +62.3
-======================  ======  ==========  =====  ===  ========  =======  ========  =======
+========================  ======  ==========  =====  ===  ========  =======  ========  =======
+Module                    Cells   Core area   Util.  DRC  WC setup  WC hold  BC setup  BC hold
+========================  ======  ==========  =====  ===  ========  =======  ========  =======
+``udc_cfg``               24,067  8,992 um2   34.6%  0    +882.6    +53.1    +1,213.0  +51.3
+``udc_ife``               36,267  34,247 um2  32.0%  0    +905.1    +218.3   +1,252.6  +118.2
+``udc_pkt``               14,996  4,502 um2   37.0%  0    +1,045.2  +37.3    +1,279.6  +47.6
+``udc_stat``              16,535  6,148 um2   34.4%  0    +994.9    +47.7    +1,283.3  +54.9
+``udc_lbuf``              18,613  13,871 um2  31.5%  0    +1,022.7  +114.1   +1,293.3  +72.5
+``udc_ich_match``         34,109  10,783 um2  35.6%  0    +1,389.4  +124.9   +1,476.4  +78.6
+``udc_ich_window``        21,085  7,667 um2   30.6%  0    +226.4    +30.7    +892.6    +44.5
+``udc_ich_select``        7,789   2,452 um2   34.6%  0    +1,549.6  +21.4    +1,526.4  +51.8
+``udc_ich_store``         14,624  6,929 um2   31.5%  0    +1,365.4  +41.7    +1,454.6  +42.0
+``udc_pred_front``        16,275  6,974 um2   32.8%  0    +1,398.1  +56.8    +1,477.0  +52.7
+``udc_pred_bp_search``    26,347  12,689 um2  30.4%  0    +1,481.1  +70.1    +1,512.9  +54.0
+``udc_pred_bp_decide``    9,860   3,910 um2   31.0%  0    +1,520.5  +27.3    +1,527.9  +42.5
+``udc_pred_loop``         27,401  9,942 um2   35.8%  0    +1,310.3  +104.2   +1,435.3  +66.2
+``udc_rc``                28,898  10,427 um2  32.8%  0    +1,038.8  +72.1    +1,274.2  +61.7
+``udc_ec``                12,082  4,571 um2   31.5%  0    +1,120.4  +18.1    +1,335.0  +33.7
+``udc_smux``              23,900  11,282 um2  33.0%  0    +1,004.7  +128.6   +1,290.1  +71.2
+``udc_rbuf``              34,621  16,747 um2  32.1%  0    +996.7    +79.7    +1,292.5  +62.3
+========================  ======  ==========  =====  ===  ========  =======  ========  =======
 
-Every net is routed in each. Layout therefore passes at today's
-configuration on the current RTL for nine of the 16 units: ``udc_cfg``,
-``udc_ife``, ``udc_pkt``, ``udc_stat``, ``udc_ich_select``,
-``udc_pred_front``, ``udc_pred_loop``, ``udc_ec`` and ``udc_rbuf``. The RTL
-of ``udc_pred_bp``, ``udc_ich_match``, ``udc_ich_window``, ``udc_rc`` and
-``udc_smux`` changed to meet the synthesis margin, so the rows of
-``udc_pred_bp``, ``udc_ich_window`` and ``udc_smux`` no longer stand, and
-``udc_ich_match`` and ``udc_rc`` have none. The ``udc_pred_bp`` row (40,503
-cells) is past the 40,000 at which a unit is split, and neither of its two
-parts has a layout yet. ``udc_lbuf`` passed only on RTL before the previous
-release's set registers, and ``udc_ich_store`` only at the configuration
-before the density and halo change. The top, about 983,000 cells, is far
-beyond what the flow on these machines can route.
+Every net is routed in each. The top, about 976,000 cells, is far beyond what
+the flow on these machines can route, so it is laid out unit by unit.
 
 The logs of every run are kept outside the repository for the next attempt.
-``udc_rbuf`` took 60 minutes at up to 14.1 GB, ``udc_ife`` about 90 minutes
-with 17.1 GB in its detailed route, and ``udc_cfg`` and ``udc_ich_select``
-22 minutes to an hour beside them. To keep the larger routes alive,
-``udc_ich_match`` was stopped twice in its detailed route (once for memory,
-once because its RTL changed), ``udc_lbuf`` once, and ``udc_pred_loop`` once
-before its run at the raised limit passed in 42 minutes at up to 10.7 GB.
+On the eight-core machine a detailed route took 8 to 11 GB for units of
+15,000 to 29,000 cells whether it ran on eight threads or four, so at most
+two ran side by side, with the flow's earlier steps of the next units beside
+them. ``udc_ich_window``'s first detailed route was killed by the kernel for
+memory at 8.7 GB beside two other routes and a top synthesis, and its second
+run resumed from its global route. ``udc_rc`` now needs 1,865 hold buffers
+for 976 endpoints, against more than 6,000 before its raw set copy went.
+Earlier, ``udc_rbuf`` took 60 minutes at up to 14.1 GB and ``udc_ife`` about
+90 minutes with 17.1 GB in its detailed route.
 
 Known issues in detail
 ~~~~~~~~~~~~~~~~~~~~~~

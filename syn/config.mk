@@ -54,10 +54,9 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # HOLD REPAIR
 # A unit's minimum input delay (5% of the period) is taken from the ideal clock edge, while
 # its capturing flops sit about 200 ps down the clock tree, so every input bit that goes
-# straight into a flop is a hold path at the unit's layout. The rate controller (1,515 set
-# bits) and the loop (1,003 endpoints) need more hold buffers than the 20% of the block that
-# the resizer allows by default. The limit only acts when it is reached, which no other
-# unit's layout did.
+# straight into a flop is a hold path at the unit's layout. The loop (1,003 endpoints) needs
+# more hold buffers than the 20% of the block that the resizer allows by default. The limit
+# only acts when it is reached, which no other unit's layout did.
 export UDC_HOLD_BUFFER_PERCENT = 45
 export PRE_CTS_TCL = $(UDC_ROOT)/syn/pnr_hold_budget.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(UDC_ROOT)/syn/pnr_hold_budget.tcl
