@@ -1270,62 +1270,62 @@ Results
 ~~~~~~~
 
 The table gives the figures of ``make coverage`` after ``make test`` in the
-``.ci/run`` of e7b922e, with the exclusions applied. It was not taken again
-for the ``.ci/run`` of 63cf05b, which counted 4,109 of 4,113 lines and 1,154
-of 1,156 branches, or for that of 83a13bc, which counted 4,149 of 4,153 lines
-(99.9%) and 1,188 of 1,190 branches (99.8%) with the same 3 exclusions. The
-4 lines and 2 branches missed in both are early ``return`` statements of
-``window_start`` and ``pick_pop`` in ``udc_lbuf.sv``. We take them for the
-way Verilator 5.052 counts a function with more than one exit (see `Points
-not reached`_), as with the rate controller's ``head_min4`` before, because
-the ``if`` in ``window_start`` is counted 115 million times and its
-``return`` never. This was not checked further, and the two functions were
-not rewritten with one exit. The structural tops
-(``udc_ich.sv`` among them) have no points. Of the packages only
-``udc_ich_pkg.sv`` is counted (76 lines and 8 branches). Verilator 5.052
-wrote no point for the functions of ``udc_pkg.sv``, ``udc_rc_pkg.sv``,
-``udc_ram_pkg.sv`` and ``udc_pred_bp_pkg.sv`` (a two-arm function in a
-package gave none in a small test, and the BP package got none in a
-coverage build of ``random_bp_1``), and we have not found why those of
-``udc_ich_pkg.sv`` do get points. The uncounted functions
-are exercised by the tests of the units that call them.
+two-core ``.ci/run`` of 8ec9b6d, whose RTL and tests are this release's, with
+the 3 exclusions applied: 4,113 of 4,117 lines (99.9%) and 1,184 of 1,186
+branches (99.8%). The 4 lines and 2 branches missed are early ``return``
+statements of ``window_start`` and ``pick_pop`` in ``udc_lbuf.sv``. We take
+them for the way Verilator 5.052 counts a function with more than one exit
+(see `Points not reached`_), as with the rate controller's ``head_min4``
+before, because the ``if`` in ``window_start`` is counted 115 million times
+and its ``return`` never. This was not checked further, and the two functions
+were not rewritten with one exit. The structural tops (``udc_ich.sv`` among
+them) have no points. Of the packages only ``udc_ich_pkg.sv`` is counted (76
+lines and 8 branches). Verilator 5.052 wrote no point for the functions of
+``udc_pkg.sv``, ``udc_rc_pkg.sv``, ``udc_ram_pkg.sv`` and
+``udc_pred_bp_pkg.sv`` (a two-arm function in a package gave none in a small
+test, and the BP package got none in a coverage build of ``random_bp_1``), and
+we have not found why those of ``udc_ich_pkg.sv`` do get points. The uncounted
+functions are exercised by the tests of the units that call them.
 
-======================  ==================  ==================
-File                    Lines               Branches
-======================  ==================  ==================
-``udc_cfg.sv``          42/42 (100.0%)      24/24 (100.0%)
-``udc_cfg_derive.sv``   312/312 (100.0%)    76/76 (100.0%)
-``udc_cfg_regs.sv``     211/211 (100.0%)    18/18 (100.0%)
-``udc_ec.sv``           167/167 (100.0%)    44/44 (100.0%)
-``udc_ec_packer.sv``    84/84 (100.0%)      23/23 (100.0%)
-``udc_ich_match.sv``    87/87 (100.0%)      24/24 (100.0%)
-``udc_ich_pkg.sv``      76/76 (100.0%)      8/8 (100.0%)
-``udc_ich_select.sv``   43/43 (100.0%)      10/10 (100.0%)
-``udc_ich_store.sv``    81/81 (100.0%)      26/26 (100.0%)
-``udc_ich_window.sv``   33/33 (100.0%)      12/12 (100.0%)
-``udc_ife.sv``          70/70 (100.0%)      38/38 (100.0%)
-``udc_ife_csc.sv``      44/44 (100.0%)      12/12 (100.0%)
-``udc_ife_deal.sv``     162/162 (100.0%)    62/62 (100.0%)
-``udc_lbuf.sv``         70/70 (100.0%)      24/24 (100.0%)
-``udc_lbuf_lane.sv``    132/132 (100.0%)    46/46 (100.0%)
-``udc_pkt.sv``          227/227 (100.0%)    60/60 (100.0%)
-``udc_pred_bp.sv``      257/257 (100.0%)    58/58 (100.0%)
-``udc_pred_front.sv``   213/213 (100.0%)    34/34 (100.0%)
-``udc_pred_loop.sv``    239/239 (100.0%)    56/56 (100.0%)
-``udc_ram_1r1w.sv``     6/6 (100.0%)        4/4 (100.0%)
-``udc_ram_sp.sv``       6/6 (100.0%)        4/4 (100.0%)
-``udc_rate_seq.sv``     42/42 (100.0%)      11/11 (100.0%)
-``udc_rbuf.sv``         78/78 (100.0%)      16/16 (100.0%)
-``udc_rbuf_sched.sv``   206/206 (100.0%)    68/68 (100.0%)
-``udc_rbuf_store.sv``   228/228 (100.0%)    68/68 (100.0%)
-``udc_rc.sv``           257/257 (100.0%)    110/110 (100.0%)
-``udc_rc_set.sv``       114/114 (100.0%)    22/22 (100.0%)
-``udc_rst_sync.sv``     10/10 (100.0%)      4/4 (100.0%)
-``udc_smux.sv``         187/187 (100.0%)    76/76 (100.0%)
-``udc_smux_fifo.sv``    81/81 (100.0%)      28/28 (100.0%)
-``udc_stat.sv``         113/113 (100.0%)    30/30 (100.0%)
-Total                   3878/3878 (100.0%)  1096/1096 (100.0%)
-======================  ==================  ==================
+=========================  ==================  ==================
+File                       Lines               Branches
+=========================  ==================  ==================
+``udc_cfg.sv``             42/42 (100.0%)      24/24 (100.0%)
+``udc_cfg_derive.sv``      312/312 (100.0%)    76/76 (100.0%)
+``udc_cfg_regs.sv``        211/211 (100.0%)    18/18 (100.0%)
+``udc_ec.sv``              167/167 (100.0%)    44/44 (100.0%)
+``udc_ec_packer.sv``       84/84 (100.0%)      23/23 (100.0%)
+``udc_ich_match.sv``       107/107 (100.0%)    56/56 (100.0%)
+``udc_ich_pkg.sv``         76/76 (100.0%)      8/8 (100.0%)
+``udc_ich_select.sv``      49/49 (100.0%)      12/12 (100.0%)
+``udc_ich_store.sv``       75/75 (100.0%)      26/26 (100.0%)
+``udc_ich_window.sv``      21/21 (100.0%)      12/12 (100.0%)
+``udc_ife.sv``             70/70 (100.0%)      38/38 (100.0%)
+``udc_ife_csc.sv``         44/44 (100.0%)      12/12 (100.0%)
+``udc_ife_deal.sv``        162/162 (100.0%)    62/62 (100.0%)
+``udc_lbuf.sv``            137/141 (97.2%)     42/44 (95.5%)
+``udc_lbuf_lane.sv``       141/141 (100.0%)    50/50 (100.0%)
+``udc_pkt.sv``             240/240 (100.0%)    64/64 (100.0%)
+``udc_pred_bp_decide.sv``  141/141 (100.0%)    34/34 (100.0%)
+``udc_pred_bp_search.sv``  128/128 (100.0%)    30/30 (100.0%)
+``udc_pred_front.sv``      213/213 (100.0%)    34/34 (100.0%)
+``udc_pred_loop.sv``       239/239 (100.0%)    56/56 (100.0%)
+``udc_ram_1r1w.sv``        6/6 (100.0%)        4/4 (100.0%)
+``udc_ram_sp.sv``          6/6 (100.0%)        4/4 (100.0%)
+``udc_rate_seq.sv``        42/42 (100.0%)      11/11 (100.0%)
+``udc_rbuf.sv``            90/90 (100.0%)      22/22 (100.0%)
+``udc_rbuf_sched.sv``      206/206 (100.0%)    68/68 (100.0%)
+``udc_rbuf_store.sv``      258/258 (100.0%)    72/72 (100.0%)
+``udc_rc.sv``              236/236 (100.0%)    110/110 (100.0%)
+``udc_rc_set.sv``          127/127 (100.0%)    22/22 (100.0%)
+``udc_rst_sync.sv``        10/10 (100.0%)      4/4 (100.0%)
+``udc_slice_core.sv``      19/19 (100.0%)      8/8 (100.0%)
+``udc_smux.sv``            232/232 (100.0%)    72/72 (100.0%)
+``udc_smux_fifo.sv``       96/96 (100.0%)      32/32 (100.0%)
+``udc_stat.sv``            113/113 (100.0%)    30/30 (100.0%)
+``udc_top.sv``             13/13 (100.0%)      4/4 (100.0%)
+Total                      4113/4117 (99.9%)   1184/1186 (99.8%)
+=========================  ==================  ==================
 
 Cover points
 ~~~~~~~~~~~~
@@ -1527,40 +1527,40 @@ We aim at half an hour on an eight-core machine and 100 minutes on two cores
 shell's ``times``) of every step, and ``make test`` prints the CPU time of
 every run. Under eight cores the limits of single runs and proofs are raised.
 
-The ``.ci/run`` of 83a13bc, on a clean clone with an empty home, passed in
-35.3 minutes on the eight-core machine beside a gate-level run, a layout and a
-unit synthesis, at a load average of about 15. The test step ran 167 cases
+The ``.ci/run`` of 8ec9b6d, whose RTL and tests are this release's, ran on a
+clean clone with an empty home under ``taskset -c 0,1`` while layouts ran on
+the other six cores, and passed in 69.4 minutes. The test step ran 173 cases
 and unit scenarios with 0 failures, besides the known failure of
 ``random_formats_23``:
 
 ==========  ========  ===========  ==============================================
 Step        Limit     Wall         Result
 ==========  ========  ===========  ==============================================
-lint        40 min    3.4 min      PASS
-elab        40 min    6.1 min      PASS
-test        90 min    34.5 min     PASS, harness runs 53 CPU-minutes,
-                                   ``tall_picture`` the longest at 16.7 min
-coverage    20 min    12 s         PASS
-mutants     110 min   17.1 min     PASS
-formal      110 min   35.2 min     PASS, set by the request-order proof
-whole run             35.3 min
+lint        40 min    4.7 min      PASS
+elab        40 min    7.1 min      PASS
+test        90 min    69.3 min     PASS, harness runs 64 CPU-minutes,
+                                   ``tall_picture`` the longest at 13.5 min
+coverage    20 min    7 s          PASS
+mutants     110 min   29.4 min     PASS
+formal      110 min   68.0 min     PASS
+whole run             69.4 min
 ==========  ========  ===========  ==============================================
 
-``tall_picture`` (65,528 lines) took 1,002 s of its 1,500 s limit there.
-Under ``taskset -c 0,1``, on a clean clone of 98e7ea6 with an empty home,
-``.ci/run`` passed in 89.4 minutes while layouts and syntheses ran on the
-other six cores (test 54.0 minutes, mutants 15.5, formal 89.3). That commit
-lacks seven cases that 83a13bc has, and has the RTL before the timing changes
-described under `Synthesis`_, whose request-order proof was changed with
-them. No later commit has been timed on two cores or on an idle machine.
+The limits in the table are those of an eight-core machine, and under eight
+cores ``.ci/run`` raises the limits of single runs and proofs. On an idle
+eight-core machine the ``.ci/run`` of 6ba5125, whose tests are this
+release's and whose RTL differs only in the rate controller's set registers,
+passed in 14.6 minutes (lint 100 s, elab 156 s, test 859 s, coverage 7 s,
+mutants 427 s, formal 824 s). This release's commit has not been timed on an
+idle eight-core machine.
 
 Proof times
 ~~~~~~~~~~~
 
 The proofs of ``make formal`` took these times per task in the ``.ci/run`` of
 63cf05b, on a loaded machine. Their reach is given under `Engines and
-depths`_. In the ``.ci/run`` of 83a13bc the step passed in 35.2 minutes, set
-by the request-order proof.
+depths`_. In the two-core ``.ci/run`` of 8ec9b6d every proof passed again and
+the step took 68.0 minutes.
 
 =================================  ========================  ==========  ======  ===========
 Proof                              Engine                    Depth       Result  Time
