@@ -74,11 +74,9 @@ Plan review
      - Power-of-two steps, the line-above and source terms combined before
        the loop, size from a prefix rule, the loop synthesized alone first.
      - ``make synth TOP=udc_pred_loop`` (+578 ps), slow corner, no wire
-       delay. ``make synth TOP=udc_slice_core`` gave +288 ps on 83a13bc,
-       within the 282 ps margin, on the rate buffer and not on the loop.
-       The slice core has not been synthesized since the split of
-       ``udc_pred_bp`` and the change of the rate controller's set
-       registers.
+       delay. ``make synth TOP=udc_slice_core`` gives +454.5 ps on this
+       release's RTL (9c7f481), within the 282 ps margin, on the BP
+       decision part and not on the loop.
    * - R7
      - With fewer than four columns the deal buffer filled to its physical
        size and pixels waited longer than the latency limit.
