@@ -1510,13 +1510,12 @@ Sign-off
 --------
 
 Synthesis, layout and the gate-level check (see `Gate-level simulation`_)
-run outside CI, and CI itself is timed on clean clones. The figures below
-name the commit they were taken on where it is recorded. The RTL changed
-after the latest of them in two places. ``udc_pred_bp`` was split into a
-search part (``udc_pred_bp_search``) and a decision part
-(``udc_pred_bp_decide``), and the rate controller's set registers
-(``udc_rc_set``) no longer keep a raw copy of each set. The synthesis,
-layout, gate-level, CI and proof-time figures below predate both changes.
+run outside CI, and CI itself is timed on clean clones. The RTL of this
+release is that of b85b847, and the commits after it change documents,
+mutant table line numbers and one comment of ``syn/config.mk``. Each figure
+below names the commit it was taken on. Where that commit is earlier than
+b85b847, the files of the unit concerned, and the packages it imports, are
+this release's, or a proof of equivalence is named.
 
 CI runs
 ~~~~~~~
@@ -1863,10 +1862,8 @@ Not run yet
   slice height and rate (a program not kept in the tree) found no format
   valid below a width of 28 with two or more columns, so only the one-column
   case is particular to 4:2:0, whose narrowest one-column width is 20.
-* Synthesis of the slice core and the top, layout and the gate-level check
-  on the RTL after the split of ``udc_pred_bp`` and the change of the rate
-  controller's set registers, and layout of the units and the top that
-  `Layout`_ lists without a standing row.
+* Layout of the top or of a whole slice core, which is beyond the flow on
+  these machines, and a timed gate-level simulation (no SDF).
 * The 4:2:2 and 4:2:0 PSNR figures and the 8- and 12-bit 4:4:4 figures are
   printed without a target. ``corpus_depths`` codes the 8- and 12-bit corpus
   with the reset QP table and ``corpus_depths_tables`` with the tables
