@@ -1546,12 +1546,13 @@ whole run             69.4 min
 ==========  ========  ===========  ==============================================
 
 The limits in the table are those of an eight-core machine, and under eight
-cores ``.ci/run`` raises the limits of single runs and proofs. On an idle
-eight-core machine the ``.ci/run`` of 6ba5125, whose tests are this
-release's and whose RTL differs only in the rate controller's set registers,
-passed in 14.6 minutes (lint 100 s, elab 156 s, test 859 s, coverage 7 s,
-mutants 427 s, formal 824 s). This release's commit has not been timed on an
-idle eight-core machine.
+cores ``.ci/run`` raises the limits of single runs and proofs. On the idle
+eight-core machine the ``.ci/run`` of d19a4d9, with the same RTL and tests,
+passed in 17.3 minutes on a clean clone with an empty home (lint 118 s, elab
+161 s, test 978 s with ``tall_picture`` the longest at 504 s, coverage 8 s,
+mutants 456 s, formal 1,036 s), again with 173 passed, 0 failed and the
+known failure. The ``.ci/run`` of 6ba5125, before the rate controller's set
+change, had taken 14.6 minutes there.
 
 Proof times
 ~~~~~~~~~~~
