@@ -1750,10 +1750,8 @@ buffers are an artefact of the unit's constraints, and a constraint that
 models the launching clock's latency would remove them. The rate
 controller's first run, before its RTL changed, also stopped on that limit,
 needing more than 6,000 buffers for its 1,515 raw set bits. That raw copy
-of the sets is gone, and the controller now reads the slice core's port
-copy, which holds each set from its load strobe to the next. Its derived
-values are current 2 cycles after the strobe (``SetLoadCycles``), one cycle
-before a request may use them (``request_set_loaded_a``). The limit acts
+of the sets is gone, the controller reads the slice core's port copy, and
+its layout now needs 1,865 hold buffers for 976 endpoints. The limit acts
 only when it is reached, and the logs of every other row show fewer hold
 buffers than 20% of the unit (the most, 5,392 in ``udc_ich_match``, 19% of
 its 28,717 cells before the repair, then 3,153 in ``udc_rbuf`` and 2,303 in
@@ -1804,9 +1802,7 @@ On the eight-core machine a detailed route took 8 to 11 GB for units of
 two ran side by side, with the flow's earlier steps of the next units beside
 them. ``udc_ich_window``'s first detailed route was killed by the kernel for
 memory at 8.7 GB beside two other routes and a top synthesis, and its second
-run resumed from its global route. ``udc_rc`` now needs 1,865 hold buffers
-for 976 endpoints, against more than 6,000 before its raw set copy went.
-Earlier, ``udc_rbuf`` took 60 minutes at up to 14.1 GB and ``udc_ife`` about
+run resumed from its global route. Earlier, ``udc_rbuf`` took 60 minutes at up to 14.1 GB and ``udc_ife`` about
 90 minutes with 17.1 GB in its detailed route.
 
 Known issues in detail
