@@ -55,18 +55,31 @@ if {[file exists $drc_file]} {
 }
 
 # TIMING PER CORNER
+# One path per group, so the clock's data paths and the reset's recovery and removal checks
+# are each seen. Their worst slacks are written apart, and every one must be read.
 foreach corner $::env(CORNERS) {
-  foreach {check kind} {max setup min hold} {
-    set path [lindex [find_timing_paths -path_delay $check -corner $corner -group_path_count 1] 0]
-    if {$path eq ""} {
-      puts $summary "$corner $kind slack none"
-      lappend failures "no $kind path at $corner"
-      continue
+  foreach {delay data_kind reset_kind} {max setup recovery min hold removal} {
+    array unset worst
+    foreach path_end [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
+        -sort_by_slack] {
+      set kind [expr {[$path_end check_role] in {recovery removal} ? $reset_kind : $data_kind}]
+      set slack [$path_end slack]
+      if {![info exists worst($kind)] || $slack < [lindex $worst($kind) 0]} {
+        set worst($kind) [list $slack [get_full_name [$path_end pin]]]
+      }
     }
-    set slack [sta::format_time [$path slack] 1]
-    puts $summary "$corner $kind slack $slack"
-    if {$slack < 0} {
-      lappend failures "$kind slack $slack at $corner"
+    foreach kind [list $data_kind $reset_kind] {
+      if {![info exists worst($kind)]} {
+        puts $summary "$corner $kind slack none"
+        lappend failures "no $kind path at $corner"
+        continue
+      }
+      lassign $worst($kind) slack endpoint
+      set slack [sta::format_time $slack 1]
+      puts $summary "$corner $kind slack $slack at $endpoint"
+      if {$slack < 0} {
+        lappend failures "$kind slack $slack at $corner"
+      }
     }
   }
 }
