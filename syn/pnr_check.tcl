@@ -56,7 +56,9 @@ if {[file exists $drc_file]} {
 
 # TIMING PER CORNER
 # One path per group, so the clock's data paths and the reset's recovery and removal checks
-# are each seen. Their worst slacks are written apart, and every one must be read.
+# are each seen. Their worst slacks are written apart, and every one must be read. A unit
+# without rst_n has no flop with an asynchronous reset and so no recovery or removal check.
+set has_reset [expr {[llength [get_ports -quiet rst_n]] > 0}]
 foreach corner $::env(CORNERS) {
   foreach {delay data_kind reset_kind} {max setup recovery min hold removal} {
     array unset worst
@@ -70,8 +72,12 @@ foreach corner $::env(CORNERS) {
     }
     foreach kind [list $data_kind $reset_kind] {
       if {![info exists worst($kind)]} {
-        puts $summary "$corner $kind slack none"
-        lappend failures "no $kind path at $corner"
+        if {$kind eq $reset_kind && !$has_reset} {
+          puts $summary "$corner $kind slack none, no rst_n port"
+        } else {
+          puts $summary "$corner $kind slack none"
+          lappend failures "no $kind path at $corner"
+        }
         continue
       }
       lassign $worst($kind) slack endpoint
