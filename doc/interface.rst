@@ -54,20 +54,37 @@ component 2 B or Cr.
   picture with an odd line count carries both.
 
 A line is ``pic_width / 4`` beats, the last with ``tlast``. The first beat of a
-frame has ``tuser``. Lines can follow each other with no idle cycle. The input
-is stalled (``s_axis_tready`` low) only in these cases:
+frame has ``tuser``. Lines can follow each other with no idle cycle (a cycle
+with ``s_axis_tvalid`` low). The input is stalled (``s_axis_tready`` low) only
+in these cases:
 
 * the deal buffer of the column being fed holds ``dlim`` or more pixels not
   yet issued to the slice core (the ``tuser`` beat that starts a frame is not
   held by this limit), which happens at full input rate with fewer than four
-  columns and while a slice core is stopped (see `Compressed output`_);
-* a start of frame waits for a free active set, for the padding of a broken
-  frame or for the hold after a frame whose set has a larger ``D`` (see the
-  specification's Latency section);
+  columns, in the first line of a frame that follows a frame with fewer
+  columns, and while a slice core is stopped (see `Compressed output`_);
+* a start of frame waits for the padding of a broken frame and, when the
+  frame is to be coded, for a free active set and for the hold after a frame
+  whose set has a larger ``D`` (see the specification's Latency section);
 * reset.
 
+A pixel counts as issued when the slice core takes its whole group, some
+cycles after the beat that carried it, so the exact cycle of this stall is
+not fixed at the ports. While the core runs, the stall does not come in a
+cycle that starts with the column holding fewer than ``dlim - 9`` pixels, if
+its pixels were issued in order, one per cycle, each no earlier than the cycle
+in which its beat was accepted, and the pixel issued in that cycle is still
+counted.
+
 With four slice columns, lines of ``pic_width / 4`` beats arriving at full rate
-and a link that accepts the configured rate, the input is never stalled.
+and a link that accepts the configured rate, the deal limit does not stall the
+input when the previous frame also had four columns. When a frame follows a
+frame with fewer columns (``m'``), columns 0 to ``m' - 1`` can still hold the
+earlier frame's last pixels. With ``dlim'`` and ``L'`` the deal limit and slice
+width of the earlier frame's set, a four-column frame is then stalled for at
+most ``dlim' - (m' - 1) x L' / 4 - 4`` cycles in its first line, and as many
+idle cycles before its ``tuser`` beat avoid this stall. Nothing is lost
+either way.
 
 When the block is disabled at a start of frame, or no valid configuration has
 been committed, the frame's beats are accepted and dropped and nothing is sent.
@@ -77,14 +94,27 @@ Framing errors
 
 A line with ``tlast`` before or after beat ``pic_width / 4``, a beat with
 ``tuser`` inside a frame, or a line beyond ``pic_height`` is a framing error.
-The frame's input ends there: the block drops beats until the next ``tuser``
-beat, codes the rest of the frame as padding pixels (every input sample
-``2^(bpc - 1)``) under the frame's own configuration, and raises the sticky
-``FRAMING`` status bit. The ``tuser`` beat that ended the frame is kept as the
-start of the next frame. It is accepted in the cycle after the last padding
-beat goes in, unless another of the stall reasons above holds in that cycle.
-For the hold after a frame whose set has a larger ``D``, the last padding beat
-counts as the broken frame's last input beat.
+The frame breaks at the beat with the early ``tlast``, at beat
+``pic_width / 4`` of a line when that beat lacks ``tlast``, at the ``tuser``
+beat, or at the first beat beyond ``pic_height``. A breaking beat of the first
+two kinds is coded and padding starts after it. A ``tuser`` beat inside a
+frame is not part of the frame, and padding starts at its position. A beat
+beyond ``pic_height`` is dropped.
+
+The frame's input ends at the breaking beat. The block drops beats until the
+next ``tuser`` beat, codes the rest of the frame as padding pixels (every
+input sample ``2^(bpc - 1)``) under the frame's own configuration, and raises
+the sticky ``FRAMING`` status bit. Padding beats go in one per cycle from the
+cycle after the breaking beat (for a ``tuser`` beat, after the cycle in which
+it is first presented), and each waits under the deal limit as an input beat
+does (see `Pixel input`_). The ``tuser`` beat that ended the frame is kept as
+the start of the next frame. It is accepted in the cycle after the last
+padding beat goes in, unless another of the stall reasons above holds in that
+cycle. For the hold after a frame whose set has a larger ``D``, the last
+padding beat counts as the broken frame's last input beat.
+
+Beats of a dropped frame, and beats before the first ``tuser`` beat after
+reset, never raise ``FRAMING``.
 
 Compressed output
 -----------------
@@ -112,17 +142,23 @@ Latency
 ~~~~~~~
 
 With a ready link, the last bit of every group leaves at most ``D`` cycles
-(``DRV_LATENCY``) after the first pixel of the group was accepted, and the cycle
-of every output beat depends on the configuration and the input timing only.
+(``DRV_LATENCY``) after the first pixel of the group was accepted. ``D`` holds
+while the idle cycles of every input line, before it and inside it, add up to
+at most ``GAP``. Idle cycles before the first line of a frame do not count.
+The stall in the first line of a frame that follows a frame with fewer columns
+(see `Pixel input`_) counts as idle cycles of that line. The cycle of every
+output beat depends on the configuration and the input timing only.
 
 Reset
 -----
 
 ``rst_n`` clears the whole block. There is no other reset, so no part of the
 block, the register file included, can be reset alone. The release is
-synchronized to ``clk`` through two flops. While reset is asserted and until
-its synchronized release, ``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and
-``irq`` are low, so no port accepts or offers a transfer. Every register
+synchronized to ``clk`` through two flops, and the first cycle after the
+synchronized release begins at the second rising edge of ``clk`` at which
+``rst_n`` is high. While reset is asserted and until its synchronized release,
+``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are low, so no
+port accepts or offers a transfer. Every register
 returns to its reset value, no configuration is valid, and a frame in progress
 is dropped. After reset the input waits for a ``tuser`` beat (other beats are
 accepted and dropped) and the output starts with a new header. An APB access
@@ -191,7 +227,8 @@ Register           Bits    Field                  Reset   Meaning
                    11:8    ``CODE``               0       status code of the last
                                                           finished derivation
                    16      ``READY``              0       a ready set exists
-                   17      ``SET0_BUSY``          0       active set 0 in use
+                   17      ``SET0_BUSY``          0       active set 0 in use (see
+                                                          `Configuration sets`_)
                    18      ``SET1_BUSY``          0       active set 1 in use
 ``IRQ_STATUS``     0       ``FRAMING``            0       framing error
                    1       ``UNDERFLOW``          0       link behind the lag budget
@@ -208,8 +245,10 @@ Register           Bits    Field                  Reset   Meaning
                    5:4     ``CHROMA``             0       0 4:4:4, 1 4:2:2, 2 4:2:0
                    8       ``YCBCR``              0       0 RGB, 1 YCbCr
 ``RATE``           7:0     ``BPP16``              128     bits per pixel x 16
-                   31:16   ``GAP``                0       longest idle cycles
-                                                          between input lines
+                   31:16   ``GAP``                0       most idle cycles of an
+                                                          input line, before and
+                                                          inside it (see
+                                                          `Latency`_)
 ``RC_CTRL``        4:0     ``FLAT_QP``            2       QP ceiling of flat groups
                    12:8    ``FIRST_LINE_OFFSET``  4       signed QP offset, line 0
                    23:16   ``FLAT_THRESHOLD``     2       flatness range, 8-bit units
@@ -285,11 +324,18 @@ the ready set. The ready set is taken by every later start of frame until a
 newer derivation ends valid, so ``READY`` stays 1 until reset.
 
 A start of frame takes the ready set into one of two active sets, and the set
-stays with its frame until the frame's last packet has been sent. A frame is
-coded and sent entirely under its own set, even while the next frame is
-already being coded under another. A start of frame waits while both active
-sets are in use. A ready set whose ``ENABLE`` is 0 drops the frame without
-using an active set.
+stays with its frame until the frame's last packet has been sent. The first
+frame coded after reset takes set 0. A later frame takes the free set when the
+other is in use and, when both are free, the set that the previous coded frame
+did not take. The set's ``SETn_BUSY`` bit reads 1 from the cycle after the
+``tuser`` beat is accepted. A frame is coded and sent entirely under its own
+set, even while the next frame is already being coded under another. A start
+of frame to be coded waits while both active sets are in use.
+
+A frame that is dropped (see `Pixel input`_) uses no active set. Its start of
+frame is accepted at once, without waiting for a free set or for the hold of
+the specification's Latency section, and waits only for the padding of a
+broken frame.
 
 Requests that meet in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

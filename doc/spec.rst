@@ -599,7 +599,9 @@ Value           Rule
 ``lag``         ``Rphys - (ceil(B / G) x (Drb + Xs + J + 1) + X + Bint + 64)`` bits
 ==============  ===================================================================
 
-``gap`` is the programmed longest idle time between two input lines, in cycles.
+``gap`` is the programmed largest number of idle input cycles of one line,
+counting those after the previous line of the same frame and those between the
+line's own beats.
 ``Cpipe = 56`` cycles bounds the pipeline delay of this implementation from
 deal buffer to output port. ``Rphys = 32,768`` bits is the physical rate buffer
 of a slice core. ``Bint = 8 x ceil((m - 1) x chunk_size / m)`` is the
@@ -622,19 +624,23 @@ A bit of group ``n`` lies at a stream position of at most ``C(n - 1) + X``,
 which is due at most ``Xs + J`` slots after the group's own rate. Its pixels
 wait at most ``dlim`` cycles in the deal buffer, during which later columns
 also wait for earlier columns' chunks, and at most ``Cpipe`` cycles in the
-pipeline. Every idle gap between lines that falls inside the drain window adds
-its length. With two or more columns every bit of a line lies in its own
-line's chunk, so the wait in the deal buffer and the wait for the earlier
-columns' chunks overlap and together stay within ``dlim``. So the last bit of
-every group leaves the block no later than ``D`` cycles after the group's first
+pipeline. The drain is paced by groups, so every idle input cycle inside the
+drain window adds one cycle, whether it falls between lines or inside a line.
+A stall that leaves a slice core without pixels in the middle of a slice adds
+its length in the same way. With two or more columns every bit of a line lies
+in its own line's chunk, so the wait in the deal buffer and the wait for the
+earlier columns' chunks overlap and together stay within ``dlim``. So, while
+the idle cycles of every input line stay within ``gap``, the last bit of every
+group leaves the block no later than ``D`` cycles after the group's first
 pixel arrived, for any content, and with a ready link the cycle of every output
 beat depends on the configuration and the input timing only.
 
 A frame's bytes follow the previous frame's last packet. When a frame's set
-has a smaller ``D`` than the previous frame's set, its start of frame is
-accepted no earlier than ``D_prev - D`` cycles after the previous frame's last
-input beat, so the previous frame's tail cannot push the new frame past its
-own bound.
+has a smaller ``D`` than the set of the previous coded frame, its start of
+frame is accepted no earlier than ``D_prev - D`` cycles after the last input or
+padding beat of the previous coded frame, so that frame's tail cannot push the
+new frame past its own bound. A dropped frame neither waits for this hold nor
+restarts it.
 
 Validation
 ----------
