@@ -58,9 +58,9 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # more hold buffers than the 20% of the block that the resizer allows by default. The limit
 # only acts when it is reached, which no other unit's layout did.
 export UDC_HOLD_BUFFER_PERCENT = 45
-# Hold repair runs on global-route parasitics and stopped at 0 ps, and the extracted ones of the
-# detailed route left a RAM macro's write data 4.5 ps short at BC in the line store. The repair
-# now aims 20 ps past zero to cover that difference.
+# Hold repair aims 20 ps past zero, because it runs on global-route parasitics and the extracted
+# ones of the detailed route can come out a few picoseconds worse (4.5 ps at a line store RAM's
+# write data at BC).
 export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL = $(UDC_ROOT)/syn/pnr_hold_budget.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(UDC_ROOT)/syn/pnr_hold_budget.tcl
