@@ -1552,7 +1552,9 @@ passed in 17.3 minutes on a clean clone with an empty home (lint 118 s, elab
 161 s, test 978 s with ``tall_picture`` the longest at 504 s, coverage 8 s,
 mutants 456 s, formal 1,036 s), again with 173 passed, 0 failed and the
 known failure. The ``.ci/run`` of 6ba5125, before the rate controller's set
-change, had taken 14.6 minutes there.
+change, had taken 14.6 minutes there. The ``.ci/run`` of 91e5343, whose RTL and tests are
+this release's, passed in 23.4 minutes on a clean clone with an empty home on
+the eight-core machine beside two layouts, with the same counts.
 
 Proof times
 ~~~~~~~~~~~
@@ -1724,8 +1726,15 @@ Layout
 ~~~~~~
 
 ``make pnr TOP=<module>`` lays out one unit at a time, at full size, from
-``syn/config.mk`` and ``syn/udc.sdc``, and fails unless every net is routed
-with no router DRC violation and no negative slack at the WC and BC corners.
+``syn/config.mk`` and ``syn/udc.sdc``. At the end of the flow
+``syn/pnr_check.tcl`` reads the routed unit with its extracted parasitics.
+It takes the worst path of every path group at each corner, and writes the
+data paths' setup and hold slack apart from the reset's recovery and removal
+slack, each with its endpoint. The unit fails unless every net is routed,
+the router reports no DRC violation and none of these figures is negative
+at the WC and BC corners. A figure that cannot be read fails the unit too,
+except the recovery and removal checks of a unit without ``rst_n``
+(``udc_ich_window``), which has no flop with an asynchronous reset.
 At a unit's layout ``rst_n`` keeps its input delays and its release is timed
 by the recovery and removal checks of the flops, because it comes from the
 top's reset synchronizer and reaches every flop of the unit. Only the top's
@@ -1752,58 +1761,58 @@ controller's first run, before its RTL changed, also stopped on that limit,
 needing more than 6,000 buffers for its 1,515 raw set bits. That raw copy
 of the sets is gone, the controller reads the slice core's port copy, and
 its layout now needs 1,865 hold buffers for 976 endpoints. The limit acts
-only when it is reached, and the logs of every other row show fewer hold
-buffers than 20% of the unit (the most, 5,392 in ``udc_ich_match``, 19% of
-its 28,717 cells before the repair, then 3,153 in ``udc_rbuf`` and 2,303 in
-``udc_smux``), so those rows stand at the raised limit.
+only when it is reached. In the layouts of the table below the loop took
+5,277 hold buffers, 24% of its cells before the repair, and every other unit
+less than 20% (the most, 2,320 in ``udc_pkt``, 18%).
 
-Every row is at today's configuration on this release's RTL of the unit.
-``udc_lbuf``, ``udc_ich_store`` and ``udc_ich_window`` were laid out on
-6ba5125, ``udc_ich_match``, ``udc_pred_bp_search``, ``udc_pred_bp_decide``,
-``udc_rc`` and ``udc_smux`` on 9c7f481, and ``udc_cfg``, ``udc_ife``,
-``udc_rbuf``, ``udc_ich_select`` and ``udc_pred_loop`` on 6f82ba1 (the loop
-at the raised hold buffer limit, with 5,277 hold buffers). The files of each
-of those units, and the packages they import, are this release's. The rows
-of ``udc_pkt``, ``udc_stat``, ``udc_pred_front`` and ``udc_ec`` were taken
-on earlier RTL that ``syn/equiv_unit.sh`` proves equivalent to this
-release's. Block prediction is laid out as its two parts, because the whole
-unit had 40,503 cells after placement, past the 40,000 at which a unit is
-split. Cells are after placement, with buffers and without fill and tap
-cells. Slack is in picoseconds.
+Hold repair aims 20 ps past zero (``HOLD_SLACK_MARGIN``), because it runs on
+global-route parasitics and the extracted parasitics of the detailed route
+can come out a few picoseconds worse. At a margin of 0 the line store failed
+hold at BC by 4.5 ps at a RAM macro's write data (``wd_in``).
 
-========================  ======  ==========  =====  ===  ========  =======  ========  =======
-Module                    Cells   Core area   Util.  DRC  WC setup  WC hold  BC setup  BC hold
-========================  ======  ==========  =====  ===  ========  =======  ========  =======
-``udc_cfg``               24,067  8,992 um2   34.6%  0    +882.6    +53.1    +1,213.0  +51.3
-``udc_ife``               36,267  34,247 um2  32.0%  0    +905.1    +218.3   +1,252.6  +118.2
-``udc_pkt``               14,996  4,502 um2   37.0%  0    +1,045.2  +37.3    +1,279.6  +47.6
-``udc_stat``              16,535  6,148 um2   34.4%  0    +994.9    +47.7    +1,283.3  +54.9
-``udc_lbuf``              18,613  13,871 um2  31.5%  0    +1,022.7  +114.1   +1,293.3  +72.5
-``udc_ich_match``         34,109  10,783 um2  35.6%  0    +1,389.4  +124.9   +1,476.4  +78.6
-``udc_ich_window``        21,085  7,667 um2   30.6%  0    +226.4    +30.7    +892.6    +44.5
-``udc_ich_select``        7,789   2,452 um2   34.6%  0    +1,549.6  +21.4    +1,526.4  +51.8
-``udc_ich_store``         14,624  6,929 um2   31.5%  0    +1,365.4  +41.7    +1,454.6  +42.0
-``udc_pred_front``        16,275  6,974 um2   32.8%  0    +1,398.1  +56.8    +1,477.0  +52.7
-``udc_pred_bp_search``    26,347  12,689 um2  30.4%  0    +1,481.1  +70.1    +1,512.9  +54.0
-``udc_pred_bp_decide``    9,860   3,910 um2   31.0%  0    +1,520.5  +27.3    +1,527.9  +42.5
-``udc_pred_loop``         27,401  9,942 um2   35.8%  0    +1,310.3  +104.2   +1,435.3  +66.2
-``udc_rc``                28,898  10,427 um2  32.8%  0    +1,038.8  +72.1    +1,274.2  +61.7
-``udc_ec``                12,082  4,571 um2   31.5%  0    +1,120.4  +18.1    +1,335.0  +33.7
-``udc_smux``              23,900  11,282 um2  33.0%  0    +1,004.7  +128.6   +1,290.1  +71.2
-``udc_rbuf``              34,621  16,747 um2  32.1%  0    +996.7    +79.7    +1,292.5  +62.3
-========================  ======  ==========  =====  ===  ========  =======  ========  =======
+Every row below is one run of ``make pnr`` with this check on this release's
+RTL, on commits from b80271d to 91e5343, which change only documents and the
+check (``udc_ich_window`` was laid out on b80271d and its check was run again
+on 900a8db), and the line store's on edfea12, whose hold repair has the
+margin above. Block prediction is laid out as its two parts, because the
+whole unit had 40,503 cells after placement, past the 40,000 at which a unit
+is split. Cells are after placement, with buffers and without fill and tap
+cells. Slack is in picoseconds, and the recovery and removal columns give
+the lower figure of the two corners.
+
+======================  ======  ==========  =====  ===  ========  =======  ========  =======  ========  =======  ======
+Module                  Cells   Core area   Util.  DRC  WC setup  WC hold  BC setup  BC hold  Recovery  Removal  Result
+======================  ======  ==========  =====  ===  ========  =======  ========  =======  ========  =======  ======
+``udc_cfg``             24,067  8,992 um2   34.6%  0    +253.4    +44.4    +1,069.7  +28.8    +882.6    +51.3    PASS
+``udc_ife``             36,267  34,246 um2  32.0%  0    +68.5     +64.0    +702.2    +23.3    +905.1    +118.2   PASS
+``udc_pkt``             14,996  4,502 um2   37.0%  0    +603.6    +29.6    +1,097.6  +37.3    +1,045.2  +37.3    PASS
+``udc_stat``            16,535  6,148 um2   34.4%  0    +433.1    +39.2    +1,187.6  +33.0    +994.9    +47.7    PASS
+``udc_lbuf``            19,198  13,871 um2  31.8%  0    +332.8    +68.3    +993.0    +15.7    +866.4    +97.8    PASS
+``udc_ich_window``      21,085  7,667 um2   30.6%  0    +226.4    +30.7    +892.6    +44.5    none      none     PASS
+``udc_ich_select``      7,789   2,452 um2   34.6%  0    +329.7    +47.2    +950.7    +49.3    +1,526.4  +21.4    PASS
+``udc_ich_store``       14,624  6,929 um2   31.5%  0    +431.9    +38.8    +1,118.6  +42.7    +1,365.4  +41.7    PASS
+``udc_pred_front``      16,275  6,974 um2   32.8%  0    +472.9    +37.2    +1,000.8  +37.6    +1,398.1  +52.7    PASS
+``udc_pred_bp_search``  26,347  12,689 um2  30.4%  0    +215.8    +67.2    +972.5    +44.8    +1,481.1  +54.0    PASS
+``udc_pred_bp_decide``  9,860   3,910 um2   31.0%  0    +267.8    +26.6    +946.8    +48.4    +1,520.5  +27.3    PASS
+``udc_pred_loop``       27,401  9,942 um2   35.8%  0    +296.8    +58.2    +937.2    +36.5    +1,310.3  +66.2    PASS
+``udc_rc``              28,898  10,427 um2  32.8%  0    +277.4    +59.2    +935.2    +36.0    +1,038.8  +61.7    PASS
+``udc_ec``              12,082  4,571 um2   31.5%  0    +413.8    +25.5    +1,028.0  +37.1    +1,120.4  +18.1    PASS
+======================  ======  ==========  =====  ===  ========  =======  ========  =======  ========  =======  ======
+
+The layouts of ``udc_ich_match``, ``udc_smux`` and ``udc_rbuf`` were not run
+again after the check was mended. Their earlier layouts on this release's RTL
+routed every net with no router DRC violation, but the slack of their data
+paths was not read, so it is not known whether they meet the clock at WC and
+hold at BC. Every row but the line store's was laid out before hold repair
+gained its margin.
 
 Every net is routed in each. The top, about 976,000 cells, is far beyond what
 the flow on these machines can route, so it is laid out unit by unit.
 
 The logs of every run are kept outside the repository for the next attempt.
-On the eight-core machine a detailed route took 8 to 11 GB for units of
-15,000 to 29,000 cells whether it ran on eight threads or four, so at most
-two ran side by side, with the flow's earlier steps of the next units beside
-them. ``udc_ich_window``'s first detailed route was killed by the kernel for
-memory at 8.7 GB beside two other routes and a top synthesis, and its second
-run resumed from its global route. Earlier, ``udc_rbuf`` took 60 minutes at up to 14.1 GB and ``udc_ife`` about
-90 minutes with 17.1 GB in its detailed route.
+On the eight-core machine a detailed route took 7 to 25 minutes and from 5.4 GB (``udc_pred_bp_decide``) to 18.3 GB
+(``udc_ife``, with its RAM macros), so at most two ran
+side by side, with the flow's earlier steps of the next units beside them.
 
 Known issues in detail
 ~~~~~~~~~~~~~~~~~~~~~~
