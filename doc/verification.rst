@@ -1552,9 +1552,9 @@ passed in 17.3 minutes on a clean clone with an empty home (lint 118 s, elab
 161 s, test 978 s with ``tall_picture`` the longest at 504 s, coverage 8 s,
 mutants 456 s, formal 1,036 s), again with 173 passed, 0 failed and the
 known failure. The ``.ci/run`` of 6ba5125, before the rate controller's set
-change, had taken 14.6 minutes there. The ``.ci/run`` of 91e5343, whose RTL and tests are
-this release's, passed in 23.4 minutes on a clean clone with an empty home on
-the eight-core machine beside two layouts, with the same counts.
+change, had taken 14.6 minutes there. The ``.ci/run`` of 91e5343, whose RTL
+and tests are this release's, passed in 23.4 minutes on a clean clone with an
+empty home on the eight-core machine beside two layouts, with the same counts.
 
 Proof times
 ~~~~~~~~~~~
@@ -1803,16 +1803,16 @@ The layouts of ``udc_ich_match``, ``udc_smux`` and ``udc_rbuf`` were not run
 again after the check was mended. Their earlier layouts on this release's RTL
 routed every net with no router DRC violation, but the slack of their data
 paths was not read, so it is not known whether they meet the clock at WC and
-hold at BC. Every row but the line store's was laid out before hold repair
-gained its margin.
+hold at BC.
 
 Every net is routed in each. The top, about 976,000 cells, is far beyond what
 the flow on these machines can route, so it is laid out unit by unit.
 
 The logs of every run are kept outside the repository for the next attempt.
-On the eight-core machine a detailed route took 7 to 25 minutes and from 5.4 GB (``udc_pred_bp_decide``) to 18.3 GB
-(``udc_ife``, with its RAM macros), so at most two ran
-side by side, with the flow's earlier steps of the next units beside them.
+On the eight-core machine a detailed route took 7 to 25 minutes and from
+5.4 GB (``udc_pred_bp_decide``) to 18.3 GB (``udc_ife``, with its RAM
+macros), so at most two ran side by side, with the flow's earlier steps of
+the next units beside them.
 
 Known issues in detail
 ~~~~~~~~~~~~~~~~~~~~~~
