@@ -80,11 +80,12 @@ foreach corner $::env(CORNERS) {
         }
         continue
       }
+      # Judged before rounding, so that a slack just below zero cannot print as -0.0 and pass.
       lassign $worst($kind) slack endpoint
-      set slack [sta::format_time $slack 1]
-      puts $summary "$corner $kind slack $slack at $endpoint"
-      if {$slack < 0} {
-        lappend failures "$kind slack $slack at $corner"
+      set shown [sta::format_time $slack 3]
+      puts $summary "$corner $kind slack [sta::format_time $slack 1] at $endpoint"
+      if {$slack < 0.0} {
+        lappend failures "$kind slack $shown at $corner"
       }
     }
   }
