@@ -1732,15 +1732,26 @@ It takes the worst path of every path group at each corner, and writes the
 data paths' setup and hold slack apart from the reset's recovery and removal
 slack, each with its endpoint. The unit fails unless every net is routed,
 the router reports no DRC violation and none of these figures is negative
-at the WC and BC corners. A figure that cannot be read fails the unit too,
-except the recovery and removal checks of a unit without ``rst_n``
-(``udc_ich_window``), which has no flop with an asynchronous reset.
+at the WC and BC corners. Each slack is judged before it is rounded to
+0.1 ps for the summary, so that a figure just below zero cannot pass as
+-0.0. A figure that cannot be read fails the unit too, except the recovery
+and removal checks of a unit without ``rst_n`` (``udc_ich_window``), which
+has no flop with an asynchronous reset.
 At a unit's layout ``rst_n`` keeps its input delays and its release is timed
 by the recovery and removal checks of the flops, because it comes from the
 top's reset synchronizer and reaches every flop of the unit. Only the top's
 ``rst_n``, which reaches the synchronizer alone, is a false path, and
 synthesis turns the recovery and removal checks off because its reset nets
 are not yet buffered.
+
+The figures rest on the platform's models, which are narrower than a full
+sign-off's. The RAM macros have one timing model, at the typical corner
+(0.7 V, 25 C), and the same model is read at WC and BC, so their
+clock-to-output, setup and hold times do not move with the corner. The
+parasitics come from one extraction corner, used at both. The SDC gives
+every port a minimum and a maximum delay but no driving cell, input
+transition or output load. The test for unrouted nets is the flow's own (a
+net with no wire at all), and no connectivity or LVS check runs.
 
 The placer's target density is the cells' evenly spread density plus 0.10
 (``PLACE_DENSITY_LB_ADDON``), in place of the platform's fixed 0.60, and the
@@ -1750,67 +1761,66 @@ sits, and 2 um on the others. At the fixed density the cells of a unit at
 end-of-line violations on M2 there.
 
 Hold repair may add buffers up to 45% of a unit's cells, in place of the
-resizer's 20%. A unit's minimum input delay is taken from the ideal clock
-edge while its flops sit about 200 ps down the clock tree, so every input bit
-that goes straight into a flop is a hold path at the unit's layout. The loop
-has 1,003 such endpoints and stopped in clock-tree synthesis on the 20%
-limit. In the slice core the launching flops share the tree, so these
-buffers are an artefact of the unit's constraints, and a constraint that
-models the launching clock's latency would remove them. The rate
-controller's first run, before its RTL changed, also stopped on that limit,
-needing more than 6,000 buffers for its 1,515 raw set bits. That raw copy
-of the sets is gone, the controller reads the slice core's port copy, and
-its layout now needs 1,865 hold buffers for 976 endpoints. The limit acts
-only when it is reached. In the layouts of the table below the loop took
-5,277 hold buffers, 24% of its cells before the repair, and every other unit
-less than 20% (the most, 2,320 in ``udc_pkt``, 18%).
+resizer's 20%. A unit's minimum input delay is taken from the ideal clock edge
+while its flops sit about 200 ps down the clock tree, so every input bit that
+goes straight into a flop is a hold path at the unit's layout. The loop has
+1,003 such endpoints and stopped in clock-tree synthesis on the 20% limit. In
+the slice core the launching flops share the tree, so these buffers are an
+artefact of the unit's constraints, and a constraint that models the launching
+clock's latency would remove them. The rate controller's first run, before its
+RTL changed, also stopped on that limit, needing more than 6,000 buffers for
+its 1,515 raw set bits. That raw copy of the sets is gone, and the controller
+reads the slice core's port copy. The limit acts only when it is reached. In
+the layouts of the table below three units took hold buffers past 20% of their
+cells before the repair: the loop 6,836 (31%), ``udc_ich_match`` 7,199 (25%)
+and ``udc_pkt`` 2,793 (22%). Every other unit took at most 15% (the most,
+3,730 in ``udc_rbuf``, 12%, and 3,214 in ``udc_smux``, 15%).
 
 Hold repair aims 20 ps past zero (``HOLD_SLACK_MARGIN``), because it runs on
 global-route parasitics and the extracted parasitics of the detailed route
 can come out a few picoseconds worse. At a margin of 0 the line store failed
 hold at BC by 4.5 ps at a RAM macro's write data (``wd_in``).
 
-Every row below is one run of ``make pnr`` with this check on this release's
-RTL, on commits from b80271d to 91e5343, which change only documents and the
-check (``udc_ich_window`` was laid out on b80271d and its check was run again
-on 900a8db), and the line store's on edfea12, whose hold repair has the
-margin above. Block prediction is laid out as its two parts, because the
-whole unit had 40,503 cells after placement, past the 40,000 at which a unit
-is split. Cells are after placement, with buffers and without fill and tap
-cells. Slack is in picoseconds, and the recovery and removal columns give
-the lower figure of the two corners.
+Every row below is one run of ``make pnr`` on this release's RTL with the
+config, SDC and check of e958d81. The first three units (``udc_ife``,
+``udc_ich_match`` and ``udc_rbuf``) started on 968a8a2, which differs only
+in the check's rounding, and took the check of e958d81 before their final
+report. The line store was laid out on edfea12, whose config differs from
+e958d81's only in a comment, and its final report was run again on e958d81
+with the same figures. Block prediction is laid out as its two parts, because
+the whole unit had 40,503 cells after placement, past the 40,000 at which a
+unit is split. Cells are counted at the end of the flow, with buffers and
+without fill and tap cells. Slack is in picoseconds, and the recovery and
+removal columns give the lower figure of the two corners.
 
 ======================  ======  ==========  =====  ===  ========  =======  ========  =======  ========  =======  ======
 Module                  Cells   Core area   Util.  DRC  WC setup  WC hold  BC setup  BC hold  Recovery  Removal  Result
 ======================  ======  ==========  =====  ===  ========  =======  ========  =======  ========  =======  ======
-``udc_cfg``             24,067  8,992 um2   34.6%  0    +253.4    +44.4    +1,069.7  +28.8    +882.6    +51.3    PASS
-``udc_ife``             36,267  34,246 um2  32.0%  0    +68.5     +64.0    +702.2    +23.3    +905.1    +118.2   PASS
-``udc_pkt``             14,996  4,502 um2   37.0%  0    +603.6    +29.6    +1,097.6  +37.3    +1,045.2  +37.3    PASS
-``udc_stat``            16,535  6,148 um2   34.4%  0    +433.1    +39.2    +1,187.6  +33.0    +994.9    +47.7    PASS
+``udc_cfg``             24,219  8,992 um2   34.7%  0    +256.1    +65.5    +1,067.4  +31.4    +999.2    +69.7    PASS
+``udc_ife``             37,024  34,246 um2  32.1%  0    +44.0     +64.7    +708.4    +24.3    +912.2    +120.3   PASS
+``udc_pkt``             15,469  4,502 um2   37.7%  0    +603.7    +47.6    +1,102.7  +37.3    +1,050.0  +37.0    PASS
+``udc_stat``            16,677  6,148 um2   34.5%  0    +431.4    +59.9    +1,185.5  +33.0    +1,016.4  +63.3    PASS
 ``udc_lbuf``            19,198  13,871 um2  31.8%  0    +332.8    +68.3    +993.0    +15.7    +866.4    +97.8    PASS
-``udc_ich_window``      21,085  7,667 um2   30.6%  0    +226.4    +30.7    +892.6    +44.5    none      none     PASS
-``udc_ich_select``      7,789   2,452 um2   34.6%  0    +329.7    +47.2    +950.7    +49.3    +1,526.4  +21.4    PASS
-``udc_ich_store``       14,624  6,929 um2   31.5%  0    +431.9    +38.8    +1,118.6  +42.7    +1,365.4  +41.7    PASS
-``udc_pred_front``      16,275  6,974 um2   32.8%  0    +472.9    +37.2    +1,000.8  +37.6    +1,398.1  +52.7    PASS
-``udc_pred_bp_search``  26,347  12,689 um2  30.4%  0    +215.8    +67.2    +972.5    +44.8    +1,481.1  +54.0    PASS
-``udc_pred_bp_decide``  9,860   3,910 um2   31.0%  0    +267.8    +26.6    +946.8    +48.4    +1,520.5  +27.3    PASS
-``udc_pred_loop``       27,401  9,942 um2   35.8%  0    +296.8    +58.2    +937.2    +36.5    +1,310.3  +66.2    PASS
-``udc_rc``              28,898  10,427 um2  32.8%  0    +277.4    +59.2    +935.2    +36.0    +1,038.8  +61.7    PASS
-``udc_ec``              12,082  4,571 um2   31.5%  0    +413.8    +25.5    +1,028.0  +37.1    +1,120.4  +18.1    PASS
+``udc_ich_match``       35,916  10,783 um2  36.8%  0    +215.8    +81.6    +896.1    +33.1    +1,215.3  +108.3   PASS
+``udc_ich_window``      21,192  7,667 um2   30.7%  0    +234.7    +51.4    +900.1    +53.1    none      none     PASS
+``udc_ich_select``      7,790   2,452 um2   34.6%  0    +334.5    +45.6    +948.6    +49.2    +1,510.0  +24.1    PASS
+``udc_ich_store``       14,783  6,929 um2   31.7%  0    +437.6    +61.0    +1,129.0  +47.4    +1,362.3  +58.7    PASS
+``udc_pred_front``      16,609  6,974 um2   33.1%  0    +466.1    +60.3    +993.2    +37.6    +1,339.3  +54.7    PASS
+``udc_pred_bp_search``  26,528  12,689 um2  30.5%  0    +220.5    +94.6    +958.9    +44.9    +1,428.4  +78.5    PASS
+``udc_pred_bp_decide``  9,981   3,910 um2   31.2%  0    +269.4    +47.6    +948.0    +48.6    +1,496.3  +50.5    PASS
+``udc_pred_loop``       28,960  9,942 um2   36.9%  0    +247.6    +83.7    +916.5    +36.5    +1,256.0  +91.4    PASS
+``udc_rc``              29,842  10,427 um2  33.5%  0    +212.6    +78.8    +932.8    +35.9    +982.8    +80.2    PASS
+``udc_ec``              12,157  4,571 um2   31.6%  0    +423.7    +44.7    +1,030.6  +37.1    +962.7    +40.2    PASS
+``udc_smux``            24,849  11,282 um2  33.6%  0    +304.0    +75.1    +1,134.5  +23.2    +987.2    +81.8    PASS
+``udc_rbuf``            35,198  16,747 um2  32.4%  0    +182.7    +66.7    +931.8    +27.7    +946.0    +85.5    PASS
 ======================  ======  ==========  =====  ===  ========  =======  ========  =======  ========  =======  ======
-
-The layouts of ``udc_ich_match``, ``udc_smux`` and ``udc_rbuf`` were not run
-again after the check was mended. Their earlier layouts on this release's RTL
-routed every net with no router DRC violation, but the slack of their data
-paths was not read, so it is not known whether they meet the clock at WC and
-hold at BC.
 
 Every net is routed in each. The top, about 976,000 cells, is far beyond what
 the flow on these machines can route, so it is laid out unit by unit.
 
 The logs of every run are kept outside the repository for the next attempt.
-On the eight-core machine a detailed route took 7 to 25 minutes and from
-5.4 GB (``udc_pred_bp_decide``) to 18.3 GB (``udc_ife``, with its RAM
+On the eight-core machine a detailed route took 4 to 22 minutes and from
+5.5 GB (``udc_pred_bp_decide``) to 18.4 GB (``udc_ife``, with its RAM
 macros), so at most two ran side by side, with the flow's earlier steps of
 the next units beside them.
 
