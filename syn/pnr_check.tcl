@@ -82,10 +82,9 @@ foreach corner $::env(CORNERS) {
       }
       # Judged before rounding, so that a slack just below zero cannot print as -0.0 and pass.
       lassign $worst($kind) slack endpoint
-      set shown [sta::format_time $slack 3]
       puts $summary "$corner $kind slack [sta::format_time $slack 1] at $endpoint"
       if {$slack < 0.0} {
-        lappend failures "$kind slack $shown at $corner"
+        lappend failures "$kind slack [sta::format_time $slack 3] at $corner"
       }
     }
   }
