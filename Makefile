@@ -84,17 +84,28 @@ gates:
 	FLOW_HOME=$(FLOW_HOME) bash dv/gates/run.sh
 
 PNR_SUMMARY = $(BUILD)/pnr/$(TOP)/reports/asap7/$(TOP)/base/udc_pnr.txt
+PNR_PARENTS = $(wordlist 2,100,$(shell grep '^parents' syn/pnr_units.txt))
 
-# The layout flow reads its own make variables, so ours are not passed on.
+# The top is past what the flow can route here, so it is laid out as the units of
+# syn/pnr_units.txt (UNITS picks some). A unit's layout reads its own make variables, so ours are
+# not passed on, and PNR_STEP stops it at an earlier step of the flow.
 pnr:
+ifeq ($(TOP),udc_top)
+	python3 syn/pnr_all.py --build $(BUILD) --units "$(UNITS)"
+else ifneq ($(filter $(TOP),$(PNR_PARENTS)),)
+	@echo "PNR FAIL: $(TOP) is laid out as its units, which make pnr lays out"; exit 1
+else
 	@mkdir -p $(BUILD)/pnr/$(TOP)
 	@rm -f $(PNR_SUMMARY)
 	cd $(BUILD)/pnr/$(TOP) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  FLOW_HOME=$(FLOW_HOME) UDC_TOP=$(TOP) UDC_PARAMS="$(PARAMS)"
+	  FLOW_HOME=$(FLOW_HOME) UDC_TOP=$(TOP) UDC_PARAMS="$(PARAMS)" $(PNR_STEP)
+ifeq ($(PNR_STEP),)
 	@test -f $(PNR_SUMMARY) || { echo "PNR FAIL: $(TOP) has no summary at $(PNR_SUMMARY)"; exit 1; }
 	@sed 's/^/pnr: $(TOP) /' $(PNR_SUMMARY)
 	@grep -q '^PNR PASS' $(PNR_SUMMARY)
+endif
+endif
 
 format:
 	verible-verilog-format --inplace $(SV_FILES)
