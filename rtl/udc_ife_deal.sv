@@ -48,6 +48,18 @@ module udc_ife_deal
   logic                                                 frame_valid;
   logic                                                 frame_set;
   logic                                                 frame_pop;
+  logic                                                 frame_full;
+
+  // FRAME GEOMETRY
+  // verilator lint_off UNUSEDSIGNAL
+  udc_cfg_t                                             bind_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+  geometry_t                                            bind_geometry;
+  geometry_t                                            head_geometry_q;
+  geometry_t                                            next_geometry_q;
+  logic                                                 head_from_bind;
+  logic                                                 head_load;
+  logic                                                 next_load;
 
   // DEAL RAM
   logic        [  WordPtrW-1:0]                         wr_ptr_q;
@@ -56,8 +68,6 @@ module udc_ife_deal
   word_t                                                ram_word;
 
   // READ STAGE
-  geometry_t   [           1:0]                         geometry_q;
-  geometry_t                                            geometry;
   logic        [      PosW-1:0]                         pos_q;
   logic        [    GroupW-1:0]                         group_q;
   logic        [     LineW-1:0]                         line_q;
@@ -116,6 +126,7 @@ module udc_ife_deal
   // Frames of this column are taken in order. At most two are bound at a
   // time, so two entries cannot overflow.
   assign frame_valid = (frame_count_q != '0);
+  assign frame_full  = (frame_count_q == FrameSlotW'(FrameSlots));
   assign frame_tail  = frame_head_q ^ frame_valid;
   assign frame_set   = frame_set_q[frame_head_q];
 
@@ -170,35 +181,43 @@ module udc_ife_deal
   end
 
   // FRAME GEOMETRY
-  // The values the read stage needs are registered per set when its frame is bound, which
-  // takes the set's input delay out of the group-forming path. The first group is read two
-  // cycles after the binding at the earliest.
-  for (genvar set = 0; set < 2; set++) begin : gen_geometry
-    // verilator lint_off UNUSEDSIGNAL
-    udc_cfg_t set_cfg;
-    // verilator lint_on UNUSEDSIGNAL
+  // The head frame's geometry is held in a register of its own, so the read stage starts at a
+  // flop and not at a set select. It loads when the frame becomes the head, at its bind or at
+  // the pop of the frame ahead, so a frame keeps the geometry it was bound with.
+  assign bind_cfg = cfg_sets[ife_deal_frame_set];
 
-    assign set_cfg = cfg_sets[set];
+  always_comb begin
+    bind_geometry.width           = bind_cfg.slice_width;
+    bind_geometry.chroma_last     = ChromaPosW'(bind_cfg.slice_width >> 1) - 1'b1;
+    bind_geometry.subsampled      = (bind_cfg.chroma != Chroma444);
+    bind_geometry.shared          = (bind_cfg.chroma == Chroma420);
+    bind_geometry.slice_line_last = LineW'(bind_cfg.slice_height - 1'b1);
+    bind_geometry.pic_line_last   = bind_cfg.pic_height - 1'b1;
+    bind_geometry.odd_height      = bind_cfg.pic_height[0];
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        geometry_q[set] <= '0;
-      end else if (ife_deal_frame_valid && (ife_deal_frame_set == 1'(set))) begin
-        geometry_q[set].width           <= set_cfg.slice_width;
-        geometry_q[set].chroma_last     <= ChromaPosW'(set_cfg.slice_width >> 1) - 1'b1;
-        geometry_q[set].subsampled      <= (set_cfg.chroma != Chroma444);
-        geometry_q[set].shared          <= (set_cfg.chroma == Chroma420);
-        geometry_q[set].slice_line_last <= LineW'(set_cfg.slice_height - 1'b1);
-        geometry_q[set].pic_line_last   <= set_cfg.pic_height - 1'b1;
-        geometry_q[set].odd_height      <= set_cfg.pic_height[0];
-      end
+  assign head_from_bind = ife_deal_frame_valid && (frame_count_q == FrameSlotW'(frame_pop));
+  assign head_load = head_from_bind || (frame_pop && frame_full);
+  assign next_load = ife_deal_frame_valid && !head_from_bind;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_geometry_q <= '0;
+    end else if (head_load) begin
+      head_geometry_q <= frame_full ? next_geometry_q : bind_geometry;
     end
   end
 
-  assign geometry = geometry_q[frame_set];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_geometry_q <= '0;
+    end else if (next_load) begin
+      next_geometry_q <= bind_geometry;
+    end
+  end
 
   // READ STAGE
-  assign read_remain = geometry.width - RemainW'(pos_q);
+  assign read_remain = head_geometry_q.width - RemainW'(pos_q);
   assign read_line_last = (read_remain <= RemainW'(GroupPix));
   assign read_last_pix = read_line_last ? 2'(read_remain - 1'b1) : FullLastPix;
 
@@ -206,9 +225,9 @@ module udc_ife_deal
   // In 4:2:2 and 4:2:0 chroma sample t of a line sits in the even slot 2t of the beats. Cb
   // unit u is coded in group 2u and Cr unit u in group min(2u + 1, G - 1), so group k codes
   // unit k >> 1 of either, and its samples are 3u to 3u + 2, the last real one repeated.
-  assign read_subsampled = geometry.subsampled;
+  assign read_subsampled = head_geometry_q.subsampled;
   assign read_unit_pos = ChromaPosW'(pos_q >> 1) - ChromaPosW'(group_q[0]);  // 3u
-  assign read_chroma_last = geometry.chroma_last;
+  assign read_chroma_last = head_geometry_q.chroma_last;
   assign read_codes[1] = !read_subsampled || (read_chroma_lines[0] && !group_q[0]);
   assign read_codes[2] = !read_subsampled ||
       (read_chroma_lines[1] && (group_q[0] || read_line_last));
@@ -245,16 +264,16 @@ module udc_ife_deal
     end
   end
 
-  assign read_slice_last = read_line_last && (line_q == geometry.slice_line_last);
-  assign read_frame_last = read_line_last && (pic_line_q == geometry.pic_line_last);
+  assign read_slice_last = read_line_last && (line_q == head_geometry_q.slice_line_last);
+  assign read_frame_last = read_line_last && (pic_line_q == head_geometry_q.pic_line_last);
   assign frame_pop = read_go && read_frame_last;
 
   // In 4:2:0 even picture lines carry Cb and odd lines Cr, and the last
   // line of an odd-height picture carries both.
   always_comb begin
-    if (!geometry.shared) begin
+    if (!head_geometry_q.shared) begin
       read_chroma_lines = 2'b11;
-    end else if ((pic_line_q == geometry.pic_line_last) && geometry.odd_height) begin
+    end else if ((pic_line_q == head_geometry_q.pic_line_last) && head_geometry_q.odd_height) begin
       read_chroma_lines = 2'b11;
     end else begin
       read_chroma_lines = pic_line_q[0] ? 2'b10 : 2'b01;
