@@ -22,46 +22,32 @@ module udc_slice_core
 );
 
   // PORT REGISTERS
-  // Every unit reads the group and the sets from these flops, so no path runs from the front
-  // end or the configuration unit into a unit's logic. A set copy loads on its strobe, and the
-  // strobe is delayed with it, so the units still load their own copies in the first cycle the
-  // new set shows here.
   logic                ife_core_group_valid_q;
   udc_sgroup_t         ife_core_group_q;
   udc_cfg_sets_t       cfg_sets_q;
   logic          [1:0] cfg_sets_load_q;
+  logic                rbuf_ife_stop;
+  logic                rbuf_stat_underflow;
+  logic                rc_stat_overflow;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ife_core_group_valid_q <= 1'b0;
-    end else if (ife_core_group_valid || ife_core_group_valid_q) begin
-      ife_core_group_valid_q <= ife_core_group_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ife_core_group_valid) begin
-      ife_core_group_q <= ife_core_group;
-    end
-  end
-
-  for (genvar set = 0; set < 2; set++) begin : g_set
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cfg_sets_q[set] <= '0;
-      end else if (cfg_sets_load[set]) begin
-        cfg_sets_q[set] <= cfg_sets[set];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_sets_load_q <= '0;
-    end else if ((cfg_sets_load != '0) || (cfg_sets_load_q != '0)) begin
-      cfg_sets_load_q <= cfg_sets_load;
-    end
-  end
+  udc_core_port u_port (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg_sets              (cfg_sets),
+      .cfg_sets_load         (cfg_sets_load),
+      .ife_core_group_valid  (ife_core_group_valid),
+      .ife_core_group        (ife_core_group),
+      .cfg_sets_q            (cfg_sets_q),
+      .cfg_sets_load_q       (cfg_sets_load_q),
+      .ife_core_group_valid_q(ife_core_group_valid_q),
+      .ife_core_group_q      (ife_core_group_q),
+      .rbuf_ife_stop         (rbuf_ife_stop),
+      .rbuf_stat_underflow   (rbuf_stat_underflow),
+      .rc_stat_overflow      (rc_stat_overflow),
+      .core_ife_stop_q       (core_ife_stop),
+      .core_stat_underflow_q (core_stat_underflow),
+      .core_stat_overflow_q  (core_stat_overflow)
+  );
 
   // LINE STORE AND PREDICTOR
   logic                                                          lbuf_pred_above_valid;
@@ -173,7 +159,7 @@ module udc_slice_core
       .pred_rc_size_tag    (pred_rc_size_tag),
       .rc_ec_stuff_valid   (rc_ec_stuff_valid),
       .rc_ec_stuff         (rc_ec_stuff),
-      .rc_stat_overflow    (core_stat_overflow)
+      .rc_stat_overflow    (rc_stat_overflow)
   );
 
   udc_ec u_ec (
@@ -222,8 +208,8 @@ module udc_slice_core
       .rbuf_pkt_data       (core_pkt_data),
       .rbuf_pkt_count      (core_pkt_count),
       .pkt_rbuf_take       (pkt_core_take),
-      .rbuf_ife_stop       (core_ife_stop),
-      .rbuf_stat_underflow (core_stat_underflow)
+      .rbuf_ife_stop       (rbuf_ife_stop),
+      .rbuf_stat_underflow (rbuf_stat_underflow)
   );
 
 endmodule

@@ -36,6 +36,7 @@ rtl/udc_smux.sv
 rtl/udc_rbuf_store.sv
 rtl/udc_rbuf_sched.sv
 rtl/udc_rbuf.sv
+rtl/udc_core_port.sv
 rtl/udc_slice_core.sv
 rtl/udc_pkt.sv
 rtl/udc_stat.sv

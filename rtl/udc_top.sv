@@ -78,9 +78,6 @@ module udc_top
   logic          [NumCores-1:0]                  core_stat_overflow;
   logic          [NumCores-1:0]                  core_stat_group_valid;
   udc_gstat_t    [NumCores-1:0]                  core_stat_group;
-  logic          [NumCores-1:0]                  core_ife_stop_q;
-  logic          [NumCores-1:0]                  core_stat_underflow_q;
-  logic          [NumCores-1:0]                  core_stat_overflow_q;
 
   udc_rst_sync u_rst_sync (
       .clk         (clk),
@@ -145,7 +142,7 @@ module udc_top
       .ife_cfg_start        (ife_cfg_start),
       .ife_core_group_valid (ife_core_group_valid),
       .ife_core_group       (ife_core_group),
-      .rbuf_ife_stop        (core_ife_stop_q),
+      .rbuf_ife_stop        (core_ife_stop),
       .ife_stat_framing     (ife_stat_framing)
   );
 
@@ -166,28 +163,6 @@ module udc_top
         .core_stat_group_valid(core_stat_group_valid[c]),
         .core_stat_group      (core_stat_group[c])
     );
-  end
-
-  // CORE OUTPUT REGISTERS
-  // The stop and the two sticky events leave a core from a flop but reach adders and OR trees
-  // at the front end and the status unit, so they are registered once more on this side.
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      core_ife_stop_q <= '0;
-    end else if ((core_ife_stop != '0) || (core_ife_stop_q != '0)) begin
-      core_ife_stop_q <= core_ife_stop;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      core_stat_underflow_q <= '0;
-      core_stat_overflow_q  <= '0;
-    end else if ((core_stat_underflow != '0) || (core_stat_underflow_q != '0) ||
-                 (core_stat_overflow != '0) || (core_stat_overflow_q != '0)) begin
-      core_stat_underflow_q <= core_stat_underflow;
-      core_stat_overflow_q  <= core_stat_overflow;
-    end
   end
 
   udc_pkt u_pkt (
@@ -216,8 +191,8 @@ module udc_top
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
       .ife_stat_framing         (ife_stat_framing),
-      .rbuf_stat_underflow      (core_stat_underflow_q),
-      .rc_stat_overflow         (core_stat_overflow_q),
+      .rbuf_stat_underflow      (core_stat_underflow),
+      .rc_stat_overflow         (core_stat_overflow),
       .cfg_stat_done            (cfg_stat_done),
       .cfg_stat_error           (cfg_stat_error),
       .pkt_stat_frame_done      (pkt_stat_frame_done),

@@ -59,6 +59,7 @@ UNIT_OF = {
     "udc_cfg_regs.sv": "cfg",
     "udc_pkt.sv": "pkt",
     "udc_stat.sv": "stat",
+    "udc_core_port.sv": "core",
 }
 
 # Unit tests by unit, and the top-level test most likely to reach each other file
