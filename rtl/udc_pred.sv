@@ -128,10 +128,6 @@ module udc_pred
 
   // RECONSTRUCTION LOOP
   // The history candidate arrives in the cycle of the group's loop entry.
-  logic front_loop_ich_hit;
-
-  assign front_loop_ich_hit = ich_pred_cand_valid && ich_pred_cand.hit;
-
   udc_pred_loop u_loop (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -145,7 +141,8 @@ module udc_pred
       .front_loop_subsampled  (front_loop_subsampled),
       .front_loop_bp_use      (front_loop_bp_use),
       .front_loop_bp_code     (front_loop_bp_code),
-      .front_loop_ich_hit     (front_loop_ich_hit),
+      .front_loop_ich_valid   (ich_pred_cand_valid),
+      .front_loop_ich_hit     (ich_pred_cand.hit),
       .front_loop_ich_index   (ich_pred_cand.index),
       .front_loop_ich_colour  (ich_pred_cand.colour),
       .front_loop_left_sel    (front_loop_left_sel),

@@ -19,6 +19,7 @@ module udc_pred_loop
     input  logic                                                      front_loop_subsampled,
     input  logic                                                      front_loop_bp_use,
     input  logic        [BpVectorW-1:0]                               front_loop_bp_code,
+    input  logic                                                      front_loop_ich_valid,
     input  logic                                                      front_loop_ich_hit,
     input  logic        [ GroupPix-1:0][HistoryIndexW-1:0]            front_loop_ich_index,
     input  udc_pixel_t  [ GroupPix-1:0]                               front_loop_ich_colour,
@@ -91,6 +92,7 @@ module udc_pred_loop
   logic                                                bp_drop_d5;
   logic       [  NumComp-1:0]                          left_only_d5;
   logic                                                bp_repeat_d5;
+  logic                                                ich_hit_d5;
   logic       [  NumComp-1:0][  SsLenW-1:0]            len_offset_d5;
   logic       [  NumComp-1:0][ SampleW-1:0]            step_mask_d5;
 
@@ -180,6 +182,8 @@ module udc_pred_loop
   assign bp_repeat_d5 = !front_loop_tag.line_first && bp_seen_q &&
       (bp_last_q == front_loop_bp_code);
 
+  assign ich_hit_d5 = front_loop_ich_valid && front_loop_ich_hit;
+
   // Unit length is 4w + offset, because 3w + p = 4w - pse.
   always_comb begin
     logic [SsLenW-1:0] field;
@@ -237,7 +241,7 @@ module udc_pred_loop
       bp_use_q5     <= bp_use_d5;
       bp_code_q5    <= front_loop_bp_code;
       bp_repeat_q5  <= bp_repeat_d5;
-      ich_hit_q5    <= front_loop_ich_hit;
+      ich_hit_q5    <= ich_hit_d5;
       ich_index_q5  <= front_loop_ich_index;
       ich_colour_q5 <= front_loop_ich_colour;
       resid_q5      <= resid_d5;
