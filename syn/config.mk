@@ -40,7 +40,11 @@ export MACRO_PLACE_HALO = 5 2
 
 # FLOORPLAN
 # The packetizer has about 1,800 port bits for 5,000 cells, and at 40% its die edge is too
-# short for the pins at the placer's two-track spacing.
+# short for the pins at the placer's two-track spacing. A slice core's port registers have
+# about 3,200 port bits for 6,500 cells and need 305 um of die edge, 245 um at 30%.
+ifeq ($(UDC_TOP),udc_core_port)
+export CORE_UTILIZATION ?= 15
+endif
 export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
