@@ -72,10 +72,11 @@ has shown whether they are needed. They are marked "local flops" below.
 ==================  ===============================  ==============  ======================================
 Unit                Registers of each set            Loads           Reason
 ==================  ===============================  ==============  ======================================
-``udc_ife_deal``    line geometry: width, last       on the bind of  keeps the configuration unit's
-                    chroma position, format flags,   a frame to the  registers and the derivation off the
-                    last line of the slice and of    set             read stage, because the front end has
-                    the picture                                      no port copy of the sets
+``udc_ife_deal``    line geometry of the head frame  when the frame  keeps the configuration unit's
+                    and the frame behind it: width,  becomes the     registers, the set select and the
+                    last chroma position, format     head, or on     derivation off the read stage, because
+                    flags, last line of the slice    its bind        the front end has no port copy of the
+                    and of the picture               behind another  sets
 ``udc_pred_front``  flatness threshold of each       on the strobe   keeps the shift by bit depth off the
                     component, 4:4:4 flag                            flatness compare at the group's arrival
 ``udc_lbuf``        slice width, chroma format,      on the strobe   local flops
@@ -179,10 +180,13 @@ Slice core ports
 In a chip the four cores are placed apart from the front end, the
 configuration unit, the packetizer and the status unit. Every signal across a
 core's boundary therefore leaves a flop and passes at most a compare or a mux
-before the first flop on the other side. The core registers its group and set
-inputs at the port and feeds every unit from those flops, and ``udc_top``
-registers the stop and the two sticky events on their way out. The group
-payload register has an enable and no reset, and its valid is reset.
+before the first flop on the other side. The core's port unit
+(``udc_core_port``) registers the group and set inputs and feeds every unit
+from those flops, and it registers the stop and the two sticky events once
+more on their way out. The group payload register has an enable and no reset,
+and its valid is reset. The slice core, the top and the other parents hold
+only instances and wires, so every cell of the design lies in a unit that is
+laid out.
 
 =========================  ===  ==================================  ==================================
 Port                       Dir  Driven by                           First flop on the other side
@@ -196,11 +200,15 @@ Port                       Dir  Driven by                           First flop o
                                 stop (``udc_ife_deal``)
 ``ife_core_group``         in   ``slot_group_q``, picked by         ``ife_core_group_q``, loaded on the
                                 ``slot_rd_q`` (``udc_ife_deal``)    group valid
-``core_ife_stop``          out  ``stop_q`` (``udc_rbuf``)           ``core_ife_stop_q`` (``udc_top``)
-``core_stat_underflow``    out  ``underflow_q`` (``udc_rbuf``)      ``core_stat_underflow_q``
-                                                                    (``udc_top``)
-``core_stat_overflow``     out  ``rc_stat_overflow`` (``udc_rc``)   ``core_stat_overflow_q``
-                                                                    (``udc_top``)
+``core_ife_stop``          out  ``core_ife_stop_q``                 the issue gate of the column's deal
+                                (``udc_core_port``), from           buffer, before its group queue
+                                ``stop_q`` (``udc_rbuf``)           registers (``udc_ife_deal``)
+``core_stat_underflow``    out  ``core_stat_underflow_q``           an OR of the cores, before
+                                (``udc_core_port``), from           ``irq_status_q`` (``udc_stat``)
+                                ``underflow_q`` (``udc_rbuf``)
+``core_stat_overflow``     out  ``core_stat_overflow_q``            an OR of the cores, before
+                                (``udc_core_port``), from           ``irq_status_q`` (``udc_stat``)
+                                ``rc_stat_overflow`` (``udc_rc``)
 ``core_stat_group_valid``  out  ``ec_stat_valid`` (``udc_ec``)      ``group_valid_q1`` (``udc_stat``)
 ``core_stat_group``        out  ``ec_stat_group`` (``udc_ec``)      ``group_q1`` (``udc_stat``), loaded
                                                                     on the event valid
@@ -221,7 +229,7 @@ Two rows keep more than one level. The offered bytes pass three selects in
 the packetizer before its lane register, and the take is decoded before it
 selects among the values formed for every take from 0 to 8. Both meet their
 unit's margin (`Rate buffer`_, `Packetizer`_), and the wire between the units
-is not timed until the top is laid out.
+is timed only in the top's synthesis, which has no wires.
 
 The set copy loads on the strobe, and the strobe is delayed with it, so every
 unit of the core loads its own per-set registers in the first cycle the new set

@@ -1435,8 +1435,8 @@ driven X. The testbench then:
   every output beat with the model (the bytes within ``tkeep``, ``tkeep``,
   ``tlast`` and ``tuser``).
 
-The netlist of this release's RTL (``make synth TOP=udc_top`` on 9c7f481,
-whose RTL is that of b85b847 and of every later commit) has 975,916 cells,
+The netlist of b85b847's RTL (``make synth TOP=udc_top`` on 9c7f481, whose
+RTL is that of b85b847) has 975,916 cells,
 with the slice core mapped once and instantiated four times, so Icarus reads
 37 macro instantiations. Icarus compiled it in 90 s with a peak of 8.8 GB,
 and the 940 cycles ran in 465 s with 3.7 GB, beside two layouts on the
@@ -1444,6 +1444,16 @@ eight-core machine. Every one of the 200 beats matched and no control output
 was X or Z. The netlists of 63cf05b and 83a13bc passed the same way. The testbench fails on one changed expected byte, and on a
 stub netlist whose ``pslverr`` comes from a flop without reset. The netlist
 before the line store's queue reset failed, as described below.
+
+The netlist of 1cb8b30 (``make synth`` of the top, 985,623 cells, with the
+head geometry register, the core's port unit and the loop's AND) fails.
+Icarus compiled it in 274 s with 8.8 GB and ran the 940 cycles in 1,076 s
+beside layouts and CI. Every one of the 200 beats matched, but ``irq`` is X
+from cycle 12, four cycles after the release of reset, to the end, so the
+run counts 936 errors. ``irq`` loads when any interrupt event is set, so one
+of the six events is unknown after reset. The sticky underflow and overflow
+registers moved from the top into the core's port unit in this change, and
+the front end's deal buffer changed, but which event is X was not traced.
 
 Unknown values at gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1511,11 +1521,21 @@ Sign-off
 
 Synthesis, layout and the gate-level check (see `Gate-level simulation`_)
 run outside CI, and CI itself is timed on clean clones. The RTL of this
-release is that of b85b847, and the commits after it change documents,
-mutant table line numbers and one comment of ``syn/config.mk``. Each figure
-below names the commit it was taken on. Where that commit is earlier than
-b85b847, the files of the unit concerned, and the packages it imports, are
-this release's, or a proof of equivalence is named.
+release is that of b85b847 with three changes, which the figures below name
+where they matter:
+
+* 31c3ef3 keeps the deal buffer's head frame geometry in a register of its
+  own (``udc_ife``).
+* 807912a moves the slice core's port registers, and the top's registers of
+  the stop and the two sticky events, into the core's port unit
+  (``udc_core_port``).
+* 1cb8b30 moves the AND of the history candidate's valid and hit from
+  ``udc_pred`` into the loop (``udc_pred_loop``).
+
+Each figure below names the commit it was taken on. Where that commit is
+earlier than 1cb8b30, the files of the unit concerned, and the packages it
+imports, are the current ones, or a proof of equivalence is named, or the
+figure is marked as taken before these changes.
 
 CI runs
 ~~~~~~~
@@ -1525,6 +1545,17 @@ We aim at half an hour on an eight-core machine and 100 minutes on two cores
 ``.ci/run`` prints the wall time and the CPU time (user and system, from the
 shell's ``times``) of every step, and ``make test`` prints the CPU time of
 every run. Under eight cores the limits of single runs and proofs are raised.
+
+The ``.ci/run`` of e8de395, with the current RTL and tests, passed in 32.5
+minutes on a clean clone with an empty home on the eight-core machine beside
+layouts (lint 210 s, elab 373 s, test 1,757 s with ``tall_picture`` the
+longest at 926 s, coverage 17 s with 99.9% of lines, 99.8% of branches and
+every cover point, mutants 1,086 s with 53 killed, 4 proved equivalent and 2
+waived, formal 1,947 s), with 173 passed, 0 failed and the known failure. An
+earlier ``.ci/run`` of 1cb8b30, the same RTL and tests, failed only because
+``tall_picture`` passed its 1,500 s wall-clock limit while two syntheses and
+three layouts loaded the machine. The runs below are of the RTL before the
+changes named above.
 
 The ``.ci/run`` of 8ec9b6d, whose RTL and tests are this release's, ran on a
 clean clone with an empty home under ``taskset -c 0,1`` while layouts ran on
@@ -1593,7 +1624,7 @@ boundary, and OpenSTA times every path across it.
 Module                       Cells  Slack (ps)
 ========================  ========  ==============
 ``udc_cfg``                 18,681  +719
-``udc_ife``                 28,574  +307
+``udc_ife``                 28,270  +398
 ``udc_lbuf``                15,977  +567
 ``udc_ich``                 65,077  +499
 ``udc_ich_match``           25,880  +542
@@ -1604,26 +1635,30 @@ Module                       Cells  Slack (ps)
 ``udc_pred_bp``             36,393  +497
 ``udc_pred_bp_search``      27,921  +509
 ``udc_pred_bp_decide``       9,077  +326
-``udc_pred_loop``           20,944  +578
+``udc_pred_loop``           20,953  +590
 ``udc_rc``                  26,530  +429
 ``udc_ec``                  11,280  +782
 ``udc_smux``                19,653  +780
 ``udc_rbuf``                30,801  +428
 ``udc_pkt``                 10,689  +1,033
 ``udc_stat``                12,905  +741
-``udc_slice_core``         227,553  +455
-``udc_top``                975,916  +273 (miss)
+``udc_core_port``            6,547  +1,301
+``udc_slice_core``         226,559  +407
+``udc_top``                985,623  +397
 ========================  ========  ==============
 
-The slice core, the top and the three block prediction rows were synthesized
-on 9c7f481, and the ``udc_rc`` row on b85b847, both with this release's RTL.
-The slice core meets the margin and the top misses it by 9 ps (see below).
+The slice core and the top were synthesized on 1cb8b30, the three block
+prediction rows on 9c7f481 and the ``udc_rc`` row on b85b847, whose RTL of
+those units is the current one. The slice core and the top meet the margin
+(see below).
 The rows of ``udc_ich``, ``udc_ich_match`` and ``udc_ich_window`` are from
 83a13bc and the ``udc_smux`` row from 649ef42, whose files for each unit are
-this release's. The rows of ``udc_cfg``, ``udc_ife``, ``udc_pred_front``,
-``udc_pred_loop``, ``udc_ec`` and ``udc_stat`` are from their RTL before the
-previous release, whose only change to them since is the shared package, and
-``syn/equiv_unit.sh`` proves each of them equivalent to this release's RTL.
+this release's. The ``udc_ife`` row is from 31c3ef3, and the rows of ``udc_pred_loop`` and
+``udc_core_port`` from 1cb8b30, each with the current RTL of the unit. The
+rows of ``udc_cfg``, ``udc_pred_front``, ``udc_ec`` and ``udc_stat`` are
+from their RTL before the previous release, whose only change to them since
+is the shared package, and ``syn/equiv_unit.sh`` proves each of them
+equivalent to b85b847's RTL, which they still have.
 The ``udc_ich_store`` row is from its RTL before two changes, each proved
 equivalent with yosys. The other rows are from the previous release's RTL of
 the unit, which has not changed since. The history unit has four parts: the
@@ -1633,10 +1668,10 @@ index in bound at the group's QP, and the store keeps the entries and their
 move-to-front.
 
 Every signal between a slice core and the units outside it leaves a flop.
-The core registers its group, its two sets and their load strobe at its
-ports, the top registers the stop and the two sticky events on their way out,
-and the packetizer's take and the rate buffer's offer count and 16 offered
-bytes leave from flops (see the slice core port table in the
+The core's port unit (``udc_core_port``) registers its group, its two sets
+and their load strobe, and registers the stop and the two sticky events once
+more on their way out, and the packetizer's take and the rate buffer's offer
+count and 16 offered bytes leave from flops (see the slice core port table in the
 microarchitecture note). The port registers copy both configuration sets,
 1,436 bits per core before synthesis drops the fields no unit reads, and the
 per-set load strobe costs about 3,350 cells per core, because the ASAP7 flops
@@ -1698,35 +1733,68 @@ moves a value a cycle earlier and is not an equivalence. It rests on the rate
 controller's unit bench, the top-level tests, ``request_set_loaded_a`` and
 the occupancy proofs, which read the new registers (``set_copy_p``).
 
-The slice core's worst path on this release's RTL is in the BP decision
-part, from the MAP estimate register (``map_est_q4``) to the decision slots
+On 9c7f481, before the port unit, the slice core's worst path was in the BP
+decision part, from the MAP estimate register (``map_est_q4``) to the decision slots
 (``slot_q``), at +455 ps. The core had +288 ps on 83a13bc, before the BP
 split and the rate controller's change, with its worst path then in the rate
 buffer's store. A run with every module mapped on its own (``SYN_UNITS=1``)
 was worse on earlier RTL (+175 ps), because it loses the optimization across
 the rate buffer's parts.
 
-The top keeps 226,379 cells in the slice core, mapped once and counted four
-times above, and misses the margin at +273.3 ps. Its worst path is inside
-the input front end's deal buffer of column 2: the frame queue's head
-(``frame_head_q``) selects the frame's geometry, from which the read stage
-forms the remaining width, the line end, the last word of the group and the
-need for a new word, and that decides the deal RAM's read (``read_row_q``
-in the RAM wrapper), 1,583 ps in all. ``udc_ife`` alone has +307 ps, and the
-same front end RTL gave +320 ps in the top on 83a13bc, so the top's slack on
-this path moves by about 50 ps with changes elsewhere in the design. The
-path can be cut by keeping the head frame's geometry in a register of its
-own, loaded when a frame is bound to an empty queue or the head frame pops,
-which takes the set select off the read stage. That change would void the
-layout of ``udc_ife`` and was not made in this release. The top's synthesis
-took 24 minutes and 1.7 GB in Yosys and 2.4 GB in OpenSTA beside two
-layouts.
+The top keeps 228,937 cells in the slice core, mapped once and counted four
+times above, and meets the margin at +397.4 ps on 1cb8b30. Its worst path is
+inside the input front end's deal buffer of column 2, from the read position
+(``pos_q``) through the line end and the need for a new word to the read
+pointer (``rd_ptr_q``), 1,444 ps in all. The previous worst path, +273.3 ps
+on b85b847's RTL, started at the frame queue's head (``frame_head_q``),
+which selected the frame's geometry per set before the read stage. The head
+frame's geometry is now a register of its own (``head_geometry_q``), loaded
+when a frame becomes the head, at its bind or at the pop of the frame ahead,
+and the frame behind it waits in ``next_geometry_q``, so the read stage starts
+at a flop. The configuration unit never writes a set while a frame holds it,
+so a frame keeping the geometry it was bound with cannot be seen at the
+ports. The regression reached a bind behind a frame in hand 567 times, a pop
+with a second frame queued 566 times, and a pop in the cycle of a bind into
+an otherwise empty queue once (``random_2``, after its reset), counted by
+temporary probes that are not in the tree. A pop and a bind in one cycle with
+two frames queued was never reached. The top's synthesis took 70 minutes and
+1.7 GB in Yosys beside layouts and CI. The slice core on 1cb8b30, with its
+port unit, has 226,559 cells and +406.5 ps, worst in the rate buffer's
+schedule (``spare_view_q`` to a rate sequencer's ``next_group_q``).
+
+``udc_pred`` at 1cb8b30, with the AND of the history candidate's valid and
+hit moved into the loop, was proved equal to its b85b847 RTL by the steps of
+``syn/equiv_unit.sh`` run by hand, with the loop's hit input left out of the
+name match, because that name now carries the hit before the AND (112 s).
+An equivalence check of the slice core with its port unit did not finish in
+40 minutes, and none ran on the top. Both rest on the regression, which
+passed on 1cb8b30's RTL.
 
 Layout
 ~~~~~~
 
-``make pnr TOP=<module>`` lays out one unit at a time, at full size, from
-``syn/config.mk`` and ``syn/udc.sdc``. At the end of the flow
+The top, about 986,000 cells, is far past what the flow can route on these
+machines. A run of the whole top stopped in global routing with congestion
+after 8.5 hours and 20 GB, so ``make pnr`` lays it out unit by unit. Its
+units are listed in ``syn/pnr_units.txt``: the 19 modules below the top that
+hold logic and are not inside another unit. The parents (``udc_top``,
+``udc_slice_core``, ``udc_pred``, ``udc_pred_bp`` and ``udc_ich``) hold only
+instances and wires. Before any layout, ``syn/pnr_all.py`` reads the design
+with Yosys and fails if a parent holds any cell other than a unit or another
+parent, or if a listed unit is not instantiated, so every cell of the design
+lies in exactly one unit's layout. The wires between the units are not laid
+out, and their paths are timed only in the top's synthesis (see
+`Synthesis`_).
+
+Plain ``make pnr`` lays out every unit, and ``make pnr UNITS="..."`` some of
+them. Each unit is one run of ``make pnr TOP=<unit>``, at full size, from
+``syn/config.mk`` and ``syn/udc.sdc``. The early steps (synthesis to global
+route) of up to three units run at once, and a unit's detailed route starts
+when the peak memory listed for it in ``syn/pnr_units.txt`` fits in 85% of
+the memory that was available at the start. The largest waiting route goes
+first. The run fails if any unit fails its check, leaves no summary or has
+more than 40,000 cells, the size at which a unit must be split. At the end of
+the flow
 ``syn/pnr_check.tcl`` reads the routed unit with its extracted parasitics.
 It takes the worst path of every path group at each corner, and writes the
 data paths' setup and hold slack apart from the reset's recovery and removal
@@ -1760,6 +1828,11 @@ sits, and 2 um on the others. At the fixed density the cells of a unit at
 30% core utilization filled only part of the core, and the router left
 end-of-line violations on M2 there.
 
+Every unit is placed at 30% core utilization but the slice core's port
+registers (``udc_core_port``), which have 3,174 port bits for about 6,500
+cells. At 30% their die edge is 245 um, and the pin placer needs 305 um at
+its two-track spacing, so they are placed at 15%.
+
 Hold repair may add buffers up to 45% of a unit's cells, in place of the
 resizer's 20%. A unit's minimum input delay is taken from the ideal clock edge
 while its flops sit about 200 ps down the clock tree, so every input bit that
@@ -1772,57 +1845,81 @@ RTL changed, also stopped on that limit, needing more than 6,000 buffers for
 its 1,515 raw set bits. That raw copy of the sets is gone, and the controller
 reads the slice core's port copy. The limit acts only when it is reached. In
 the layouts of the table below three units took hold buffers past 20% of their
-cells before the repair: the loop 6,836 (31%), ``udc_ich_match`` 7,199 (25%)
-and ``udc_pkt`` 2,793 (22%). Every other unit took at most 15% (the most,
-3,730 in ``udc_rbuf``, 12%, and 3,214 in ``udc_smux``, 15%).
+cells before the repair: the loop 7,303 (33%), ``udc_ich_match`` 7,199 (25%)
+and ``udc_pkt`` 2,793 (22%). ``udc_core_port`` reached the limit (see below).
+Every other unit took at most 15% (the most, 3,730 in ``udc_rbuf``, 12%, and
+3,214 in ``udc_smux``, 15%).
 
 Hold repair aims 20 ps past zero (``HOLD_SLACK_MARGIN``), because it runs on
 global-route parasitics and the extracted parasitics of the detailed route
 can come out a few picoseconds worse. At a margin of 0 the line store failed
 hold at BC by 4.5 ps at a RAM macro's write data (``wd_in``).
 
-Every row below is one run of ``make pnr`` on this release's RTL with the
-config, SDC and check of e958d81. The first three units (``udc_ife``,
-``udc_ich_match`` and ``udc_rbuf``) started on 968a8a2, which differs only
-in the check's rounding, and took the check of e958d81 before their final
-report. The line store was laid out on edfea12, whose config differs from
-e958d81's only in a comment, and its final report was run again on e958d81
-with the same figures. Block prediction is laid out as its two parts, because
-the whole unit had 40,503 cells after placement, past the 40,000 at which a
-unit is split. Cells are counted at the end of the flow, with buffers and
-without fill and tap cells. Slack is in picoseconds, and the recovery and
-removal columns give the lower figure of the two corners.
+The rows below come from runs on the eight-core machine, beside CI and the
+top's synthesis, and plain ``make pnr`` has not been run as one command on
+the last commit. Seven units (``udc_rbuf``, ``udc_ich_match``,
+``udc_pred_bp_search``, ``udc_rc``, ``udc_cfg``, ``udc_smux`` and
+``udc_lbuf``) were laid out by ``syn/pnr_all.py`` on c4b48a7 with its parent
+check skipped, because the parents still held logic there. Their files and
+packages are unchanged since, and their figures equal those of the previous
+layouts of the same RTL. ``udc_ife``, the loop, ``udc_ich_window``,
+``udc_ich_store`` and ``udc_pred_front`` were laid out by ``make pnr
+UNITS="..."`` on 1cb8b30, whose parent check passed. ``udc_rst_sync`` was
+laid out by ``make pnr TOP=udc_rst_sync`` on d0c61ce. The config of these
+commits differs from the current one only in the core utilization of
+``udc_core_port``, which was laid out alone on e8de395. The rows marked (a)
+were not laid out again after these changes: they are the layouts of
+e958d81's config, whose files of the unit are unchanged since, and their
+runs on 1cb8b30 had not finished. (b) marks the failing unit. Block
+prediction is laid out as its two parts, because the whole unit had 40,503
+cells after placement. Cells are counted at the end of the flow, with
+buffers and without fill and tap cells. Slack is in picoseconds, and the
+recovery and removal columns give the lower figure of the two corners.
 
 ======================  ======  ==========  =====  ===  ========  =======  ========  =======  ========  =======  ======
 Module                  Cells   Core area   Util.  DRC  WC setup  WC hold  BC setup  BC hold  Recovery  Removal  Result
 ======================  ======  ==========  =====  ===  ========  =======  ========  =======  ========  =======  ======
+``udc_rst_sync``        18      4 um2       52.1%  0    +1,300.6  +86.3    +1,407.7  +39.2    +1,521.7  +34.9    PASS
 ``udc_cfg``             24,219  8,992 um2   34.7%  0    +256.1    +65.5    +1,067.4  +31.4    +999.2    +69.7    PASS
-``udc_ife``             37,024  34,246 um2  32.1%  0    +44.0     +64.7    +708.4    +24.3    +912.2    +120.3   PASS
-``udc_pkt``             15,469  4,502 um2   37.7%  0    +603.7    +47.6    +1,102.7  +37.3    +1,050.0  +37.0    PASS
-``udc_stat``            16,677  6,148 um2   34.5%  0    +431.4    +59.9    +1,185.5  +33.0    +1,016.4  +63.3    PASS
+``udc_ife``             36,385  34,157 um2  32.0%  0    +75.5     +82.0    +685.9    +37.1    +870.7    +106.2   PASS
+``udc_pkt``             15,469  4,502 um2   37.7%  0    +603.7    +47.6    +1,102.7  +37.3    +1,050.0  +37.0    PASS (a)
+``udc_stat``            16,677  6,148 um2   34.5%  0    +431.4    +59.9    +1,185.5  +33.0    +1,016.4  +63.3    PASS (a)
+``udc_core_port``                           15%                                                                  FAIL (b)
 ``udc_lbuf``            19,198  13,871 um2  31.8%  0    +332.8    +68.3    +993.0    +15.7    +866.4    +97.8    PASS
 ``udc_ich_match``       35,916  10,783 um2  36.8%  0    +215.8    +81.6    +896.1    +33.1    +1,215.3  +108.3   PASS
 ``udc_ich_window``      21,192  7,667 um2   30.7%  0    +234.7    +51.4    +900.1    +53.1    none      none     PASS
-``udc_ich_select``      7,790   2,452 um2   34.6%  0    +334.5    +45.6    +948.6    +49.2    +1,510.0  +24.1    PASS
+``udc_ich_select``      7,790   2,452 um2   34.6%  0    +334.5    +45.6    +948.6    +49.2    +1,510.0  +24.1    PASS (a)
 ``udc_ich_store``       14,783  6,929 um2   31.7%  0    +437.6    +61.0    +1,129.0  +47.4    +1,362.3  +58.7    PASS
 ``udc_pred_front``      16,609  6,974 um2   33.1%  0    +466.1    +60.3    +993.2    +37.6    +1,339.3  +54.7    PASS
 ``udc_pred_bp_search``  26,528  12,689 um2  30.5%  0    +220.5    +94.6    +958.9    +44.9    +1,428.4  +78.5    PASS
-``udc_pred_bp_decide``  9,981   3,910 um2   31.2%  0    +269.4    +47.6    +948.0    +48.6    +1,496.3  +50.5    PASS
-``udc_pred_loop``       28,960  9,942 um2   36.9%  0    +247.6    +83.7    +916.5    +36.5    +1,256.0  +91.4    PASS
+``udc_pred_bp_decide``  9,981   3,910 um2   31.2%  0    +269.4    +47.6    +948.0    +48.6    +1,496.3  +50.5    PASS (a)
+``udc_pred_loop``       29,416  9,942 um2   37.3%  0    +230.5    +81.0    +944.9    +36.5    +1,169.2  +85.6    PASS
 ``udc_rc``              29,842  10,427 um2  33.5%  0    +212.6    +78.8    +932.8    +35.9    +982.8    +80.2    PASS
-``udc_ec``              12,157  4,571 um2   31.6%  0    +423.7    +44.7    +1,030.6  +37.1    +962.7    +40.2    PASS
+``udc_ec``              12,157  4,571 um2   31.6%  0    +423.7    +44.7    +1,030.6  +37.1    +962.7    +40.2    PASS (a)
 ``udc_smux``            24,849  11,282 um2  33.6%  0    +304.0    +75.1    +1,134.5  +23.2    +987.2    +81.8    PASS
 ``udc_rbuf``            35,198  16,747 um2  32.4%  0    +182.7    +66.7    +931.8    +27.7    +946.0    +85.5    PASS
 ======================  ======  ==========  =====  ===  ========  =======  ========  =======  ========  =======  ======
 
-Every net is routed in each. The top, about 976,000 cells, is far beyond what
-the flow on these machines can route, so it is laid out unit by unit.
+``udc_core_port`` fails. Its 1,792 input bits all go straight into flops,
+and hold repair in clock-tree synthesis stopped at the 45% limit after 5,481
+buffers (``RSZ-0060``), so the unit has no routed figures and ``make pnr``
+fails on it. Every other unit passes, with every net routed. The hold paths
+are the artefact described above, because the unit's minimum input delay is
+taken from the ideal clock edge. A constraint that models the launching
+clock's latency would remove them, but it would change every unit's layout,
+and the limit was not raised.
+
+The deal buffer's head geometry register raised ``udc_ife``'s least WC setup
+slack from +44.0 ps to +75.5 ps, now at a deal RAM's read enable. The loop,
+with the history hit's AND moved into it, took 7,303 hold buffers for 1,014
+endpoints (33% of its cells before the repair), and ``udc_ich_match`` and
+``udc_pkt`` took 25% and 22% in the previous layouts of the same RTL.
 
 The logs of every run are kept outside the repository for the next attempt.
-On the eight-core machine a detailed route took 4 to 22 minutes and from
-5.5 GB (``udc_pred_bp_decide``) to 18.4 GB (``udc_ife``, with its RAM
-macros), so at most two ran side by side, with the flow's earlier steps of
-the next units beside them.
+A detailed route took from 5.5 GB (``udc_pred_bp_decide``) to 18.4 GB
+(``udc_ife``, with its RAM macros), the figures that ``syn/pnr_units.txt``
+lists. Under the load of CI and two syntheses the early steps of a unit took
+13 to 67 minutes and a detailed route 21 to 37 minutes.
 
 Known issues in detail
 ~~~~~~~~~~~~~~~~~~~~~~
