@@ -1450,10 +1450,17 @@ head geometry register, the core's port unit and the loop's AND) fails.
 Icarus compiled it in 274 s with 8.8 GB and ran the 940 cycles in 1,076 s
 beside layouts and CI. Every one of the 200 beats matched, but ``irq`` is X
 from cycle 12, four cycles after the release of reset, to the end, so the
-run counts 936 errors. ``irq`` loads when any interrupt event is set, so one
-of the six events is unknown after reset. The sticky underflow and overflow
-registers moved from the top into the core's port unit in this change, and
-the front end's deal buffer changed, but which event is X was not traced.
+run counts 936 errors. A probe run of the same netlist, not kept in the
+tree, showed the framing error register of the front end (``framing_q`` in
+``udc_ife``) unknown from the first cycle after the release of reset, and
+from it the framing bit of ``irq_status_q`` and then ``irq``. The cores'
+underflow and overflow outputs were known. In the testbench ``tlast`` and
+``tuser`` are X while ``s_axis_tvalid`` is low, and in the RTL every framing
+error term is masked by the valid, the accept or the state, so either the
+netlist of the changed front end passes the X where the RTL masks it, or the
+mask is missing on a path that the RTL tests never drive. Which of the two
+was not traced. The framing logic's RTL did not change, but the front end's
+netlist did, with its deal buffers.
 
 Unknown values at gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
