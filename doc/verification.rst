@@ -1870,8 +1870,8 @@ the last commit. Seven units (``udc_rbuf``, ``udc_ich_match``,
 check skipped, because the parents still held logic there. Their files and
 packages are unchanged since, and their figures equal those of the previous
 layouts of the same RTL. ``udc_ife``, the loop, ``udc_ich_window``,
-``udc_ich_store`` and ``udc_pred_front`` were laid out by ``make pnr
-UNITS="..."`` on 1cb8b30, whose parent check passed. ``udc_rst_sync`` was
+``udc_ich_store``, ``udc_pred_front`` and ``udc_stat`` were laid out by
+``make pnr UNITS="..."`` on 1cb8b30, whose parent check passed. ``udc_rst_sync`` was
 laid out by ``make pnr TOP=udc_rst_sync`` on d0c61ce. The config of these
 commits differs from the current one only in the core utilization of
 ``udc_core_port``, which was laid out alone on e8de395. The rows marked (a)
@@ -1890,7 +1890,7 @@ Module                  Cells   Core area   Util.  DRC  WC setup  WC hold  BC se
 ``udc_cfg``             24,219  8,992 um2   34.7%  0    +256.1    +65.5    +1,067.4  +31.4    +999.2    +69.7    PASS
 ``udc_ife``             36,385  34,157 um2  32.0%  0    +75.5     +82.0    +685.9    +37.1    +870.7    +106.2   PASS
 ``udc_pkt``             15,469  4,502 um2   37.7%  0    +603.7    +47.6    +1,102.7  +37.3    +1,050.0  +37.0    PASS (a)
-``udc_stat``            16,677  6,148 um2   34.5%  0    +431.4    +59.9    +1,185.5  +33.0    +1,016.4  +63.3    PASS (a)
+``udc_stat``            16,677  6,148 um2   34.5%  0    +431.4    +59.9    +1,185.5  +33.0    +1,016.4  +63.3    PASS
 ``udc_core_port``                           15%                                                                  FAIL (b)
 ``udc_lbuf``            19,198  13,871 um2  31.8%  0    +332.8    +68.3    +993.0    +15.7    +866.4    +97.8    PASS
 ``udc_ich_match``       35,916  10,783 um2  36.8%  0    +215.8    +81.6    +896.1    +33.1    +1,215.3  +108.3   PASS
