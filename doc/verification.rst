@@ -1918,9 +1918,7 @@ and the limit was not raised.
 
 The deal buffer's head geometry register raised ``udc_ife``'s least WC setup
 slack from +44.0 ps to +75.5 ps, now at a deal RAM's read enable. The loop,
-with the history hit's AND moved into it, took 7,303 hold buffers for 1,014
-endpoints (33% of its cells before the repair), and ``udc_ich_match`` and
-``udc_pkt`` took 25% and 22% in the previous layouts of the same RTL.
+with the history hit's AND moved into it, has 1,014 hold endpoints.
 
 The logs of every run are kept outside the repository for the next attempt.
 A detailed route took from 5.5 GB (``udc_pred_bp_decide``) to 18.4 GB
