@@ -1844,18 +1844,18 @@ Hold repair may add buffers up to 45% of a unit's cells, in place of the
 resizer's 20%. A unit's minimum input delay is taken from the ideal clock edge
 while its flops sit about 200 ps down the clock tree, so every input bit that
 goes straight into a flop is a hold path at the unit's layout. The loop has
-1,003 such endpoints and stopped in clock-tree synthesis on the 20% limit. In
+1,014 such endpoints and needs more buffers than 20% of its cells. In
 the slice core the launching flops share the tree, so these buffers are an
 artefact of the unit's constraints, and a constraint that models the launching
 clock's latency would remove them. The rate controller's first run, before its
 RTL changed, also stopped on that limit, needing more than 6,000 buffers for
 its 1,515 raw set bits. That raw copy of the sets is gone, and the controller
-reads the slice core's port copy. The limit acts only when it is reached. In
+reads the slice core's port copy. The limit acts only when it is reached, and
+``udc_core_port`` reaches it (see below). In
 the layouts of the table below three units took hold buffers past 20% of their
 cells before the repair: the loop 7,303 (33%), ``udc_ich_match`` 7,199 (25%)
-and ``udc_pkt`` 2,793 (22%). ``udc_core_port`` reached the limit (see below).
-Every other unit took at most 15% (the most, 3,730 in ``udc_rbuf``, 12%, and
-3,214 in ``udc_smux``, 15%).
+and ``udc_pkt`` 2,793 (22%). Every other unit took at most 15% (the most,
+3,730 in ``udc_rbuf``, 12%, and 3,214 in ``udc_smux``, 15%).
 
 Hold repair aims 20 ps past zero (``HOLD_SLACK_MARGIN``), because it runs on
 global-route parasitics and the extracted parasitics of the detailed route
@@ -1917,8 +1917,7 @@ clock's latency would remove them, but it would change every unit's layout,
 and the limit was not raised.
 
 The deal buffer's head geometry register raised ``udc_ife``'s least WC setup
-slack from +44.0 ps to +75.5 ps, now at a deal RAM's read enable. The loop,
-with the history hit's AND moved into it, has 1,014 hold endpoints.
+slack from +44.0 ps to +75.5 ps, now at a deal RAM's read enable.
 
 The logs of every run are kept outside the repository for the next attempt.
 A detailed route took from 5.5 GB (``udc_pred_bp_decide``) to 18.4 GB

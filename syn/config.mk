@@ -58,9 +58,9 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # HOLD REPAIR
 # A unit's minimum input delay (5% of the period) is taken from the ideal clock edge, while
 # its capturing flops sit about 200 ps down the clock tree, so every input bit that goes
-# straight into a flop is a hold path at the unit's layout. The loop (1,003 endpoints) needs
+# straight into a flop is a hold path at the unit's layout. The loop (1,014 endpoints) needs
 # more hold buffers than the 20% of the block that the resizer allows by default. The limit
-# only acts when it is reached, which no other unit's layout did.
+# only acts when it is reached: the slice core's port registers (udc_core_port) reach it.
 export UDC_HOLD_BUFFER_PERCENT = 45
 # Hold repair aims 20 ps past zero, because it runs on global-route parasitics and the extracted
 # ones of the detailed route can come out a few picoseconds worse (4.5 ps at a line store RAM's
