@@ -1421,8 +1421,22 @@ pattern and a flat colour, and the model codes them in 175 MAP, 1 BP, 93
 midpoint and 83 ICH groups.
 
 The testbench ``udc_gates_tb`` starts the netlist from X with no initial
-values. Reset is held for 8 cycles, and every data input that is not valid is
-driven X. The testbench then:
+values and holds reset for 8 cycles. The inputs that the interface leaves
+free take two-state values drawn afresh in every cycle from a fixed seed
+(``$random``): ``s_axis_tdata``, ``s_axis_tuser`` and ``s_axis_tlast``
+while ``s_axis_tvalid`` is low, ``pwrite``, ``paddr``, ``pwdata``,
+``pstrb`` and ``pprot`` while ``psel`` is low, and ``pwdata`` in a read. A
+beat or control output that depended on them would differ from the model's,
+or raise ``irq``. They are not driven X, because the four-state simulation
+of the netlist makes an X where synthesis splits a compare into halves that
+meet again. The front end's ``tlast_error = frame_beat && (s_axis_tlast !=
+line_last)`` is mapped into an OA211 and an OA21 cell that each take one
+half of the compare, one with ``s_axis_tlast`` and one with its inverse,
+with a term that holds while no frame beat is taken ORed into each, and an
+OAI21 cell ORs the two before the D input of ``framing_q`` (read from the
+netlist named below). While ``s_axis_tvalid`` is low that OR is 1 for either
+value of ``s_axis_tlast``, but X for an X, and the register's enable then
+holds the X. The testbench then:
 
 * checks ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``,
   ``m_axis_tuser``, ``pready``, ``pslverr`` and ``irq`` in every cycle from
@@ -1435,32 +1449,25 @@ driven X. The testbench then:
   every output beat with the model (the bytes within ``tkeep``, ``tkeep``,
   ``tlast`` and ``tuser``).
 
-The netlist of b85b847's RTL (``make synth TOP=udc_top`` on 9c7f481, whose
-RTL is that of b85b847) has 975,916 cells,
-with the slice core mapped once and instantiated four times, so Icarus reads
-37 macro instantiations. Icarus compiled it in 90 s with a peak of 8.8 GB,
-and the 940 cycles ran in 465 s with 3.7 GB, beside two layouts on the
-eight-core machine. Every one of the 200 beats matched and no control output
-was X or Z. The netlists of 63cf05b and 83a13bc passed the same way. The testbench fails on one changed expected byte, and on a
-stub netlist whose ``pslverr`` comes from a flop without reset. The netlist
-before the line store's queue reset failed, as described below.
+The netlist of 1cb8b30's RTL (``make synth`` of the top on 60d1afc,
+985,623 cells, +397.4 ps) passes. The slice core is mapped once and
+instantiated four times, so Icarus reads 37 macro instantiations. Icarus
+compiled it in 97 s with a peak of 8.8 GB, and the 940 cycles ran in 371 s
+with 3.7 GB on the eight-core machine, beside a second run of the same
+size. Every one of the 200 beats matched and no control output was X or Z.
+The same netlist with the free inputs driven X fails: ``irq`` is X from
+cycle 12, four cycles after the release of reset, to the end.
 
-The netlist of 1cb8b30 (``make synth`` of the top, 985,623 cells, with the
-head geometry register, the core's port unit and the loop's AND) fails.
-Icarus compiled it in 274 s with 8.8 GB and ran the 940 cycles in 1,076 s
-beside layouts and CI. Every one of the 200 beats matched, but ``irq`` is X
-from cycle 12, four cycles after the release of reset, to the end, so the
-run counts 936 errors. A probe run of the same netlist, not kept in the
-tree, showed the framing error register of the front end (``framing_q`` in
-``udc_ife``) unknown from the first cycle after the release of reset, and
-from it the framing bit of ``irq_status_q`` and then ``irq``. The cores'
-underflow and overflow outputs were known. In the testbench ``tlast`` and
-``tuser`` are X while ``s_axis_tvalid`` is low, and in the RTL every framing
-error term is masked by the valid, the accept or the state, so either the
-netlist of the changed front end passes the X where the RTL masks it, or the
-mask is missing on a path that the RTL tests never drive. Which of the two
-was not traced. The framing logic's RTL did not change, but the front end's
-netlist did, with its deal buffers.
+``rtl_run.sh`` (below) with the same testbench passes on 1cb8b30's RTL. On
+a copy of that RTL whose front end counts a beat after the frame without
+``tuser`` as an error whether or not it is valid (``extra_error`` without
+``accept``, a deliberate test bug, not in the tree), it fails: ``irq``
+rises at cycle 772, eight cycles after the last input beat was taken, from
+a drawn ``s_axis_tuser`` of 0 while ``s_axis_tvalid`` was low. The
+testbench's compare also fails on one changed expected byte and on a stub
+netlist whose ``pslverr`` comes from a flop without reset; those two runs
+were made while the free inputs were driven X, and the compare has not
+changed since.
 
 Unknown values at gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1469,7 +1476,8 @@ Unknown values at gate level
 the RTL from X. Yosys writes the elaborated RTL as plain Verilog for Icarus,
 with every enable as a mux and the small memories as flops. Each unit named in
 ``GATES_UNITS`` is replaced by the netlist that ``make synth TOP=<unit>``
-left, which shows whose gates make an unknown value. We ran:
+left, which shows whose gates make an unknown value. The runs below were
+made with the free inputs driven X:
 
 =================================================  ==============================
 Run                                                Result

@@ -14,6 +14,8 @@ module udc_gates_tb;
   localparam int MaxBeats = 65536;
   localparam int MaxMessages = 20;
   localparam int ProgressCycles = 100;
+  localparam int FreeWords = 7;  // 32-bit draws for the free inputs of one cycle
+  localparam int FreeSeed = 32'h0dce_0051;
 
   logic                clk;
   logic                rst_n;
@@ -77,6 +79,7 @@ module udc_gates_tb;
   int                  errors;
   int                  cycle;
   logic                checking;
+  int                  free_seed;
 
   function automatic void fail(string message);
     errors++;
@@ -152,10 +155,35 @@ module udc_gates_tb;
   endfunction
 
   // DRIVERS
-  // Inputs change one time unit after the rising edge. Data that is not valid is driven X.
+  // Inputs change one time unit after the rising edge. The inputs that the interface leaves
+  // free (the stream's data while tvalid is low, the APB signals outside an access and pwdata
+  // in a read) take two-state values drawn afresh every cycle from a fixed seed, so that an
+  // output that depended on them would differ from the model.
+  task automatic free_inputs();
+    logic [32*FreeWords-1:0] draw;
+    for (int word = 0; word < FreeWords; word++) begin
+      draw[32*word+:32] = $random(free_seed);
+    end
+    if (s_axis_tvalid !== 1'b1) begin
+      s_axis_tdata = draw[InBeatW-1:0];
+      s_axis_tuser = draw[InBeatW];
+      s_axis_tlast = draw[InBeatW+1];
+    end
+    if (psel !== 1'b1) begin
+      pwrite = draw[InBeatW+2];
+      paddr  = draw[InBeatW+3+:12];
+      pstrb  = draw[InBeatW+15+:4];
+      pprot  = draw[InBeatW+19+:3];
+    end
+    if (psel !== 1'b1 || pwrite !== 1'b1) begin
+      pwdata = draw[InBeatW+22+:32];
+    end
+  endtask
+
   task automatic next_cycle();
     @(posedge clk);
     #1;
+    free_inputs();
   endtask
 
   task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] data,
@@ -166,9 +194,10 @@ module udc_gates_tb;
     penable = 1'b0;
     pwrite  = write;
     paddr   = addr;
-    pwdata  = write ? data : 'x;
+    pwdata  = data;
     pstrb   = write ? 4'hf : 4'h0;
     pprot   = 3'b000;
+    free_inputs();
     next_cycle();
     penable = 1'b1;
     waits   = 0;
@@ -183,11 +212,7 @@ module udc_gates_tb;
     if (!done) fail($sformatf("no pready on an access to %h", addr));
     psel    = 1'b0;
     penable = 1'b0;
-    pwrite  = 1'bx;
-    paddr   = 'x;
-    pwdata  = 'x;
-    pstrb   = 'x;
-    pprot   = 'x;
+    free_inputs();
   endtask
 
   task automatic send_beat(input logic [InBeatW-1:0] data, input logic user, input logic last);
@@ -206,9 +231,7 @@ module udc_gates_tb;
     end while (!taken && waits < WaitLimit);
     if (!taken) fail("input beat not taken");
     s_axis_tvalid = 1'b0;
-    s_axis_tdata  = 'x;
-    s_axis_tuser  = 1'bx;
-    s_axis_tlast  = 1'bx;
+    free_inputs();
   endtask
 
   // STIMULUS
@@ -234,18 +257,12 @@ module udc_gates_tb;
     out_count = 0;
     expect_count = 0;
     checking = 1'b0;
+    free_seed = FreeSeed;
     rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
-    pwrite = 1'bx;
-    paddr = 'x;
-    pwdata = 'x;
-    pstrb = 'x;
-    pprot = 'x;
     s_axis_tvalid = 1'b0;
-    s_axis_tdata = 'x;
-    s_axis_tuser = 1'bx;
-    s_axis_tlast = 1'bx;
+    free_inputs();
     m_axis_tready = 1'b0;
 
     if (!$value$plusargs(
@@ -311,7 +328,7 @@ module udc_gates_tb;
           fields = $fscanf(file, "%h %h %h\n", addr, mask, data);
           polls  = 0;
           do begin
-            apb(1'b0, addr, 'x, read_data);
+            apb(1'b0, addr, 32'h0, read_data);
             polls++;
           end while (op == "p" && (read_data & mask) !== data && polls < PollLimit);
           if ((read_data & mask) !== data) begin
